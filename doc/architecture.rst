@@ -1,0 +1,310 @@
+.. ============================================================================
+.. architecture.rst: units, slot timing and interfaces between units
+.. ============================================================================
+
+=================================
+Salerno-DEMOD Microarchitecture
+=================================
+
+1 Design
+========
+
+Sixteen channels share one datapath. Ingress buffers each channel's samples in
+its partition of one sample RAM. A time-shared front end turns them into T/2
+samples. The scheduler picks one channel per three-cycle engine slot, the
+context manager fetches that channel's context, the equalizer engine updates and
+applies its 48 taps, and the carrier and slicer pipeline derotates, decides,
+forms the stop-and-go update and advances the phase loop. Egress queues each
+channel's symbols and sends them to the sink. Control holds the registers.
+
+::
+
+   s_axis --> Ingress ---> Front end ---> T/2 FIFOs --+
+              sample RAM   AGC, Farrow,               |
+                           Gardner, NCO               v
+                                      Scheduler --> Context manager <------+
+                                                    context RAM, state,    | rows, state
+                                                    ping-pong buffer       |
+                                                          |                |
+                                                          v                |
+                                     Equalizer engine --> Carrier and slicer --> Egress --> m_axis
+                                                                                   ^
+   APB <--> Control: registers, counters, interrupt                 credits -------+
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - State it owns
+   * - Ingress
+     - ``sal_ingress``
+     - 2048 x 32 sample RAM, partition pointers
+   * - Front end
+     - ``sal_frontend``
+     - front-end state of 16 channels, T/2 FIFOs
+   * - Scheduler
+     - ``sal_scheduler``
+     - slot phase, rate credits, in-flight flags, round-robin pointer
+   * - Context manager
+     - ``sal_context``
+     - 48 x 960 context RAM, state array, ping-pong buffer
+   * - Equalizer engine
+     - ``sal_equalizer``
+     - nothing between slots
+   * - Carrier and slicer
+     - ``sal_carrier``
+     - nothing between symbols
+   * - Egress
+     - ``sal_egress``
+     - per-channel queues, sink credits, block timers
+   * - Control
+     - ``sal_control``
+     - registers, shadow, pending and active configuration, counters
+
+The shared types are in ``sal_pkg``. ``sal_cfg_t`` is the one configuration
+struct and every unit that needs configuration takes it whole. Request and
+response structs are passed to units as type parameters.
+
+The active configuration is held in Control rather than in the state array, so
+that one register set serves the scheduler and the engine. Control resolves the
+configuration of a symbol at its pick and it travels with the symbol in the
+slot header.
+
+2 Engine Slot
+=============
+
+The scheduler owns a free-running slot phase counter (0, 1, 2). A pick is
+registered at the end of a phase-2 cycle, so ``pick.valid`` is high only in
+phase-0 cycles. The pick cycle ``P`` is that phase-0 cycle. The channel's
+in-flight flag is set and its rate credit charged at the same clock edge.
+
+.. list-table:: Slot timeline for one symbol, ``S = P + 3``
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``P - 1``
+     - eligibility evaluated, round-robin choice registered at the end
+   * - ``P``
+     - ``pick`` valid; Control presents ``pick_ctl`` and applies the pick at
+       the end of ``P``; context RAM read of row 0, state read, T/2 pop
+   * - ``P + 1``, ``P + 2``
+     - context RAM reads of rows 1 and 2, initialization substituted
+   * - ``S``
+     - ``slot`` header valid (one cycle); row 0 presented to the engine
+   * - ``S + 1``, ``S + 2``
+     - rows 1 and 2 presented
+   * - ``S + 12``
+     - ``filter_rsp`` valid: equalizer output ``Z`` and saturation count
+   * - ``S + 27``
+     - ``retire`` valid: symbol to egress, state to the state array, in-flight
+       flag cleared at the end of the cycle
+   * - ``S + 29``
+     - earliest eligibility of the same channel
+   * - ``S + 33``
+     - earliest next slot start of the same channel
+
+A lone backlogged channel is therefore turned around in 33 cycles, against the
+limit of 36. Retiring one cycle later still gives 33, and retiring by ``S + 30``
+gives 36.
+
+The engine writes each updated tap row and shifted delay row back to the
+context RAM a fixed number of cycles after it reads the row. The next read of
+the same channel's rows is at least 30 cycles later, so no bypass is needed.
+A channel's context RAM rows and state entry are written only by its own
+in-flight symbol, which is checked by assertion and proved formally.
+
+3 Interfaces
+============
+
+Every unit has ``clk`` and ``rst_n`` (the synchronized internal reset). Port
+widths come from ``sal_pkg``.
+
+.. list-table:: Signals between units
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - From
+     - To
+     - Timing
+   * - ``cfg``
+     - ``sal_cfg_t``
+     - Control
+     - all
+     - registered, active configuration
+   * - ``chan_ctl``
+     - ``chan_ctl_t``
+     - Control
+     - all
+     - ``active``, one-cycle ``chan_reset`` in the reset cycle, ``gen``
+       advanced at the end of the reset cycle
+   * - ``sample_req``
+     - ``sample_req_t``
+     - Front end
+     - Ingress
+     - pops one sample of the channel; only when ``avail`` was set
+   * - ``sample_rsp``
+     - ``sample_rsp_t``
+     - Ingress
+     - Front end
+     - valid exactly ``SAMPLE_RD_LATENCY`` (2) cycles after the request
+   * - ``avail``, ``fill_high``
+     - 16 bits each
+     - Ingress
+     - Front end, Egress
+     - registered; a sample not yet requested exists; partition at least
+       three quarters full
+   * - ``ingress_events``
+     - ``ingress_events_t``
+     - Ingress
+     - Control
+     - one-cycle pulses
+   * - ``t2_count``
+     - 16 x 3 bits
+     - Front end
+     - Scheduler
+     - registered FIFO occupancy
+   * - ``t2_pop``
+     - ``t2_pop_req_t``
+     - Context manager
+     - Front end
+     - pops two samples, only when ``t2_count`` allowed it
+   * - ``t2_pair``
+     - ``t2_pair_t``
+     - Front end
+     - Context manager
+     - registered, valid the cycle after ``t2_pop``
+   * - ``out_credit``
+     - 16 bits
+     - Egress
+     - Scheduler
+     - registered
+   * - ``pick``
+     - ``pick_t``
+     - Scheduler
+     - Context manager, Control, Egress
+     - phase-0 cycles only
+   * - ``pick_ctl``
+     - ``pick_ctl_t``
+     - Control
+     - Context manager
+     - combinational in the pick cycle
+   * - ``slot``
+     - ``slot_t``
+     - Context manager
+     - Equalizer, Carrier
+     - valid in cycle ``S`` only
+   * - ``row_rd``
+     - ``row_rd_t``
+     - Context manager
+     - Equalizer
+     - row ``r`` in cycle ``S + r``
+   * - ``row_wb``
+     - ``row_wb_t``
+     - Equalizer
+     - Context manager
+     - three consecutive cycles per slot
+   * - ``filter_rsp``
+     - ``filter_rsp_t``
+     - Equalizer
+     - Carrier
+     - valid in cycle ``S + 12``
+   * - ``retire``
+     - ``retire_t``
+     - Carrier
+     - Context manager, Scheduler, Egress, Control
+     - valid in cycle ``S + 27``
+   * - ``egress_events``
+     - ``egress_events_t``
+     - Egress
+     - Control
+     - drop counts per cycle, blocked state
+
+A symbol is stale when its ``gen`` differs from ``chan_ctl.gen`` of its channel
+at retire. A stale symbol clears its channel's in-flight flag and does nothing
+else: no state write, no output and no count.
+
+4 Front End
+===========
+
+One pass starts per cycle. A round-robin picker chooses among channels that
+are active and not in reset, have a raw sample waiting or a second output due
+(``need = 0``), have fewer than four samples in their T/2 FIFO, and have no
+pass in flight. A pass reads the channel's state, pops at most one raw sample,
+runs the AGC, interpolator, detector, loop and NCO of the algorithm, writes the
+state back and pushes at most one T/2 sample within 14 cycles. Because a
+channel is never picked while its pass is in flight, its output depends only on
+its own sample sequence. A pass whose generation is stale when it completes
+writes nothing and pushes nothing.
+
+5 Scheduler
+===========
+
+A channel is eligible when it is active and not in reset, has at least two T/2
+samples, has an output credit, is not in flight and holds at least one rate
+credit. Each cycle its rate credit grows by ``rate + (rate >> 3)`` and is
+capped at four symbols. A pick charges one symbol. The round-robin order passes
+an eligible channel over at most once per other channel, so its slot starts
+within 15 slots of its becoming eligible plus the slot alignment and prefetch,
+at most 53 cycles against the limit of 64.
+
+6 Context Manager
+=================
+
+The context RAM holds three rows per channel (row ``r`` of channel ``c`` at
+address ``3c + r``), each with taps ``16r`` to ``16r + 15`` and delay samples
+``16r`` to ``16r + 15``. The state array holds ``chan_state_t`` per channel in
+flops. At a pick the context manager reads the rows into the idle half of the
+ping-pong buffer, reads the state entry and pops the two new T/2 samples. When
+the pick applies an initialization it substitutes the initial taps, state and,
+for a full initialization, a zero delay line, as the algorithm defines. At
+retire it writes the returned state, unless the symbol is stale.
+
+7 Equalizer Engine
+==================
+
+In slot cycles 0, 1 and 2 the engine takes one row each. Sixteen update lanes
+apply the pending update to the row's taps with leakage and 18-bit saturation,
+and sixteen filter lanes multiply the updated taps by the shifted delay line.
+The shifted row ``r`` takes its two newest samples from row ``r - 1`` (or the
+two fresh samples for row 0), so the filter lanes run a fixed number of cycles
+behind the update lanes. Products are registered before an adder tree, and the
+three row sums are accumulated into ``Z``.
+
+8 Carrier and Slicer
+====================
+
+The phasor CORDIC starts from ``theta`` in the slot header at slot start and
+runs in the shadow of the filter. When ``Z`` arrives it is derotated, sliced,
+and in parallel the rotated decision and beta form the flags and gated error
+while the detector product and the vectoring CORDIC form ``eps``. The phase
+loop and lock detector then produce the next state, and the symbol retires.
+
+9 Egress
+========
+
+Each channel has a two-entry queue. Sends pick round-robin among channels with
+a queued symbol and a sink credit, one beat per cycle, into a registered
+``m_axis`` output stage. Block timers, drops and the credit restart follow the
+interface specification.
+
+10 Memories
+===========
+
+.. list-table:: Memories
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - ASAP7 macro
+   * - Sample RAM
+     - 1024 x 64, two samples per word, write mask per half
+     - 8 x ``fakeregfile_128x64``
+   * - Context RAM
+     - 48 x 960
+     - 15 x ``fakeregfile_64x64``
+
+Both sit behind ``sal_ram_1r1w``. The state array, ping-pong buffer, front-end
+state, T/2 FIFOs and queues are flops.

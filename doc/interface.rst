@@ -1,0 +1,606 @@
+.. ============================================================================
+.. interface.rst: ports, transfer rules, registers and resets
+.. ============================================================================
+
+================================
+Salerno-DEMOD Interface
+================================
+
+1 Design
+========
+
+``sal_demod`` demodulates up to sixteen QAM channels. Samples enter on one
+AXI4-Stream slave tagged with their channel in TDEST, and symbols leave on one
+AXI4-Stream master tagged the same way. The sink returns one credit per free
+place on a per-channel credit port. Software programs the block through APB4
+and is told of events through one level interrupt. Every port runs on ``clk``
+(333 MHz) and is reset by ``rst_n``.
+
+The algorithm applied to each channel is defined in *Salerno-DEMOD Per-Channel
+Algorithm*. This document defines what is seen at the ports and registers.
+
+2 Ports
+=======
+
+The block has the ports below. Directions are seen from the block.
+
+.. list-table:: Ports of ``sal_demod``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 333 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released synchronously inside
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - sample valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - high whenever the block is out of reset
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - sample, I in bits 15:0 and Q in bits 31:16, two's complement
+   * - ``s_axis_tdest``
+     - in
+     - 4
+     - channel
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - symbol valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - sink accepts the symbol
+   * - ``m_axis_tdata``
+     - out
+     - 32
+     - symbol, see 3.2
+   * - ``m_axis_tuser``
+     - out
+     - 1
+     - lock flag of the channel after this symbol
+   * - ``m_axis_tdest``
+     - out
+     - 4
+     - channel
+   * - ``credit_valid``
+     - in
+     - 1
+     - the sink returns one credit
+   * - ``credit_ready``
+     - out
+     - 1
+     - the block accepts the credit
+   * - ``credit_dest``
+     - in
+     - 4
+     - channel of the returned credit
+   * - ``credit_restart``
+     - out
+     - 1
+     - the block holds no sink credits, see 3.3
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes, only all-ones writes have an effect
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, registered
+
+3 Transfer Rules
+================
+
+3.1 Sample Input
+----------------
+
+A sample transfers in a cycle where ``s_axis_tvalid`` and ``s_axis_tready`` are
+both high. ``s_axis_tready`` is low during reset and in the first cycle after
+the internal reset is released, and high from then on. The channelizer is never
+stalled. A sample for an enabled channel is written to that channel's partition
+of the sample RAM. A sample is discarded and counted when its channel is
+disabled or in a per-channel reset. A sample for a channel whose partition is
+full is dropped, counted and flagged. Samples of one channel keep their order.
+
+The block expects two samples per symbol, matched-filtered by the channelizer,
+at the channel's programmed symbol rate within the timing loop's pull-in range.
+
+3.2 Symbol Output
+-----------------
+
+A symbol transfers in a cycle where ``m_axis_tvalid`` and ``m_axis_tready`` are
+both high. Once ``m_axis_tvalid`` is high, it and the data stay stable until the
+transfer, as AXI4-Stream requires. Symbols of one channel leave in order.
+Symbols of different channels interleave in round-robin order among channels
+that have a queued symbol and a sink credit.
+
+.. list-table:: ``m_axis_tdata`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - soft I, two's complement
+   * - 23:12
+     - soft Q, two's complement
+   * - 27:24
+     - hard I level index, 0 to L-1
+   * - 31:28
+     - hard Q level index, 0 to L-1
+
+Level index ``n`` means the level ``2n - L + 1`` in grid units, where ``L`` is
+the constellation's number of levels per axis.
+
+3.3 Sink Credits
+----------------
+
+Each channel sends only while it holds a sink credit, and every transfer on
+``m_axis`` uses one credit of its channel. A credit transfers in a cycle where
+``credit_valid`` and ``credit_ready`` are both high and returns one place of
+the channel in ``credit_dest``. A channel holds at most 63 credits. The sink
+must not return more.
+
+``credit_restart`` is high during reset and in the first cycle after the
+internal reset is released. While it is high, ``credit_ready`` is low and the
+block holds no credits. When it falls the sink grants its free places, so the
+block and its sink agree after a reset of either. A per-channel reset keeps the
+channel's credits.
+
+3.4 APB
+-------
+
+Every access takes one wait state: ``pready`` is high in the second cycle of
+the access phase. A write takes effect at the end of the cycle in which
+``pready`` is high, called its completion cycle. ``pready`` is low during reset.
+An access to an unmapped address has no effect, reads zero and returns
+``pslverr``. A write with ``pstrb`` not all ones has no effect and does not
+return an error.
+
+4 Registers
+===========
+
+4.1 Map
+-------
+
+Global registers sit at the bottom of the map, and channel ``c`` has sixteen
+words at ``0x100 + 0x40 * c``. Access types are RW (read-write), RO (read-only),
+W1P (write one to pulse, reads zero), W1C (write one to clear) and RC (read the
+value, cleared by any write).
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5A1D0100
+     - block identifier and version
+   * - 0x004
+     - ``ENABLE``
+     - RW
+     - 0
+     - 15:0 channel enabled, see 4.3
+   * - 0x008
+     - ``CHAN_RESET``
+     - W1P
+     - 0
+     - 15:0 per-channel reset
+   * - 0x00C
+     - ``REACQ``
+     - W1P
+     - 0
+     - 15:0 reacquire request
+   * - 0x010
+     - ``COMMIT``
+     - W1P
+     - 0
+     - 15:0 commit the shadow configuration
+   * - 0x014
+     - ``PENDING``
+     - RO
+     - 0
+     - 15:0 an accepted commit waits for its pick
+   * - 0x018
+     - ``LOCK``
+     - RO
+     - 0
+     - 15:0 channel locked
+   * - 0x01C
+     - ``BLOCKED``
+     - RO
+     - 0
+     - 15:0 channel blocked at egress
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 overflow, 1 admission refused, 2 partition refused, 3 declaration,
+       4 channel blocked, 5 static write refused
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - mask for ``IRQ_STATUS``, same bits
+   * - 0x028
+     - ``OVF_FLAGS``
+     - W1C
+     - 0
+     - 15:0 a sample was dropped on a full partition
+   * - 0x02C
+     - ``ADMIT_ERR``
+     - W1C
+     - 0
+     - 15:0 an enable or commit was refused by admission
+   * - 0x030
+     - ``PART_ERR``
+     - W1C
+     - 0
+     - 15:0 an enable or partition write was refused
+   * - 0x034
+     - ``DECLARED``
+     - W1C
+     - 0
+     - 15:0 a false lock or divergence was declared
+   * - 0x038
+     - ``RATE_CAP``
+     - RW
+     - 301989
+     - 19:0 admission cap on the sum of rates (96 Msym/s)
+   * - 0x03C
+     - ``BLOCK_TIMEOUT``
+     - RW
+     - 1024
+     - 15:0 block timeout in cycles
+   * - 0x040
+     - ``AGC_TARGET``
+     - RW, static
+     - 320000
+     - 23:0 AGC output power target
+   * - 0x044
+     - ``LOCK_VAR``
+     - RW, static
+     - 2048
+     - 23:0
+   * - 0x048
+     - ``UNLOCK_VAR``
+     - RW, static
+     - 32768
+     - 25:0
+   * - 0x04C
+     - ``LOCK_PWR``
+     - RW, static
+     - 65536
+     - 27:0
+   * - 0x050
+     - ``UNLOCK_PWR``
+     - RW, static
+     - 1048576
+     - 29:0
+   * - 0x054
+     - ``LOCK_MISC``
+     - RW, static
+     - 0x2004
+     - 3:0 ``PLATEAU_SHIFT``, 15:8 ``ACQ_TIMEOUT``
+   * - 0x058
+     - ``SAT_LIMIT``
+     - RW, static
+     - 64
+     - 15:0
+
+Global registers marked static can be written only while every channel is
+disabled. A write while any channel is enabled is refused with ``pslverr`` and
+sets ``IRQ_STATUS`` bit 5.
+
+.. list-table:: Channel registers, offset from ``0x100 + 0x40 * c``
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CFG0``
+     - RW, shadow
+     - 0x01210000
+     - 15:0 ``rate``, 18:16 ``qam``, 21:20 ``loop_mode``, 24 ``auto_reacq``,
+       25 reserved
+   * - 0x04
+     - ``CFG1``
+     - RW, shadow
+     - 0x0600100E
+     - 4:0 ``mu_acq``, 12:8 ``mu_trk``, 19:16 ``leak``, 29:24 ``ref_tap``
+   * - 0x08
+     - ``CFG2``
+     - RW, shadow
+     - 0x00000802
+     - 3:0 ``loop_kp``, 12:8 ``loop_ki``
+   * - 0x0C
+     - ``ACTIVE0``
+     - RO
+     - same as ``CFG0``
+     - active copy of ``CFG0``
+   * - 0x10
+     - ``ACTIVE1``
+     - RO
+     - same as ``CFG1``
+     - active copy of ``CFG1``
+   * - 0x14
+     - ``ACTIVE2``
+     - RO
+     - same as ``CFG2``
+     - active copy of ``CFG2``
+   * - 0x18
+     - ``PART``
+     - RW, static
+     - base 128c, size 128
+     - 10:0 ``part_base``, 27:16 ``part_size``
+   * - 0x1C
+     - ``FRONT``
+     - RW, static
+     - 0x0010080E
+     - 4:0 ``agc_shift``, 12:8 ``tr_kp``, 20:16 ``tr_ki``
+   * - 0x20
+     - ``CNT_OVERFLOW``
+     - RC
+     - 0
+     - 15:0 samples dropped on a full partition
+   * - 0x24
+     - ``CNT_DISCARD``
+     - RC
+     - 0
+     - 15:0 samples discarded for a disabled channel or one in reset
+   * - 0x28
+     - ``CNT_DROP``
+     - RC
+     - 0
+     - 15:0 symbols dropped at egress
+   * - 0x2C
+     - ``CNT_DECLARE``
+     - RC
+     - 0
+     - 15:0 declarations
+   * - 0x30
+     - ``CNT_SAT``
+     - RC
+     - 0
+     - 15:0 saturated tap components
+   * - 0x34
+     - ``MER``
+     - RO
+     - 0
+     - 29:0 ``pwr256`` of the last completed 256-symbol window
+   * - 0x38
+     - ``UPDATE_RATE``
+     - RO
+     - 0
+     - 9:0 stop-and-go flags set in the last completed 256-symbol window
+   * - 0x3C
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 enabled, 1 locked, 2 blocked, 3 commit pending, 4 initialization
+       pending, 5 tracking
+
+Channel static registers can be written only while the channel is disabled. A
+write to ``PART`` while the channel is enabled is refused with ``pslverr`` and
+sets ``PART_ERR`` bit ``c`` and ``IRQ_STATUS`` bit 2. A write to ``FRONT``
+while the channel is enabled is refused with ``pslverr`` and sets
+``IRQ_STATUS`` bit 5. The channel's symbol counters are read at
+``0x500 + 8 * c`` (``SYMBOLS``, RO, the number of picks since the last enable
+or reset) and ``0x504 + 8 * c`` (``APPLIED``, RO, the value of ``SYMBOLS`` at
+the last pick that applied a commit or an initialization).
+
+Counters saturate at 65535. A write to a counter clears it. An event in the
+completion cycle of that write is counted after the clear, so the counter then
+reads 1.
+
+4.2 Configuration and Commit
+----------------------------
+
+``CFG0`` to ``CFG2`` are shadow registers. Writing them changes nothing that the
+channel uses. A ``COMMIT`` bit set for an enabled channel requests that the
+shadow set be applied. The commit is checked against admission (4.4) in its
+completion cycle. When it passes, the whole shadow set is copied into the
+channel's pending set and ``PENDING`` bit ``c`` is set. Later shadow writes do
+not reach the pending set. At the channel's next pick the pending set becomes
+the active set, the scheduler's rate and the symbol's configuration switch
+together, and ``PENDING`` clears. A commit is refused, with ``ADMIT_ERR`` bit
+``c`` and ``IRQ_STATUS`` bit 1, when admission fails or a commit is already
+pending. A refused commit changes nothing else. A commit for a disabled channel
+has no effect.
+
+4.3 Enable, Reset and Reacquire
+-------------------------------
+
+Writing one to a disabled channel's ``ENABLE`` bit requests an enable. It is
+checked in the completion cycle: the shadow rate must pass admission (4.4), and
+the channel's partition must have a size of at least 16, lie within the sample
+RAM and not overlap the partition of any enabled channel. A refused enable
+leaves the bit at zero and sets ``ADMIT_ERR`` or ``PART_ERR`` bit ``c`` with
+the matching ``IRQ_STATUS`` bit, admission being checked first. An accepted
+enable copies the shadow set into the active set, starts accepting samples for
+the channel from the cycle after the completion cycle and requests a full
+initialization at the channel's next pick.
+
+Writing zero to an enabled channel's bit disables it. A disable performs the
+per-channel reset below and then stops accepting samples.
+
+A per-channel reset (``CHAN_RESET`` bit ``c``) is applied in the cycle after its
+completion cycle, called the reset cycle. Every sample of the channel accepted
+at or before the reset cycle is discarded: its partition is emptied, its
+front-end state returns to its reset value, its T/2 FIFO is emptied, its queued
+symbols leave the queue without a transfer and its rate credit is cleared. Its
+reset generation advances, so a front-end pass and an engine symbol that were
+in flight are dropped when they complete. A beat already presented on
+``m_axis`` still completes. Samples accepted from the cycle after the reset
+cycle are processed. ``SYMBOLS`` is cleared and a full initialization is
+requested at the next pick. A per-channel reset of a disabled channel has no
+effect beyond counting its discarded samples.
+
+A ``REACQ`` bit requests a reacquire initialization at the channel's next pick.
+It keeps the delay line and the samples in flight.
+
+4.4 Admission
+-------------
+
+A channel's rate must lie within ``RATE_MIN = 1573`` and ``RATE_MAX = 25165``
+(0.5 and 8 Msym/s at 333 MHz, in units of 2^-20 symbols per cycle). The sum
+over enabled channels of their pending rate if a commit is pending, and
+otherwise their active rate, with the requesting channel's rate replaced by its
+new rate, must not exceed ``RATE_CAP``.
+
+4.5 Requests Meeting at a Pick
+------------------------------
+
+The pick is the cycle in which the scheduler chooses a channel for the next
+engine slot. Enable, reset, reacquire and commit requests, and a declaration
+written back by the channel's previous symbol, are sampled once at the pick and
+travel with the symbol. A request set at the end of cycle ``t`` is seen by a
+pick in cycle ``t+1`` or later. A request set at the end of the pick cycle
+itself waits for the following pick.
+
+.. list-table:: Outcomes where requests meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - commit and pick of the same channel in one cycle
+     - the commit waits for the following pick
+   * - reset and reacquire due at one pick
+     - full initialization
+   * - enable or reset and a pending commit
+     - a per-channel reset keeps the pending commit; an enable discards it
+   * - APB write to a W1C bit and a hardware set of that bit in one cycle
+     - the bit stays set
+   * - APB write clearing a counter and an event in one cycle
+     - the counter reads 1
+   * - APB write to ``PART`` of an enabled channel
+     - refused, partition unchanged
+   * - two commits for one channel before its pick
+     - the second is refused
+   * - per-channel reset in the same cycle as a sample for that channel
+     - the sample is discarded
+
+5 Flow Control and Errors
+=========================
+
+A channel has an output credit while its two-entry egress queue has room for
+one more symbol. The scheduler picks a channel only with an output credit, so
+a retiring symbol always finds a place unless one of the two exceptions below
+applies.
+
+A channel whose queue is not empty and which has not sent for ``BLOCK_TIMEOUT``
+consecutive cycles is blocked. The reset value, 1024 cycles, is shorter than
+the 2,667 cycles in which a 128-entry partition fills at 8 Msym/s. While blocked,
+its queued symbols and every symbol it retires are dropped and counted, it
+always has an output credit, and it raises ``IRQ_STATUS`` bit 4 on entry. It
+leaves the blocked state in a cycle where it holds a sink credit and
+``m_axis_tready`` is high.
+
+A channel whose queue is full while its partition holds at least three quarters
+of its size also has an output credit. A symbol that retires into a full queue
+is dropped and counted. This keeps a slow sink from overflowing the channel's
+partition without ever reaching the block timeout.
+
+.. list-table:: Abnormal conditions
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+     - Seen as
+   * - sample for a full partition
+     - dropped
+     - ``CNT_OVERFLOW``, ``OVF_FLAGS``, ``IRQ_STATUS`` bit 0
+   * - sample for a disabled channel or one in reset
+     - discarded
+     - ``CNT_DISCARD``
+   * - T/2 FIFO full
+     - front end skips the channel, samples wait in the partition
+     - none
+   * - channel without sink credit
+     - symbols wait in the queue, channel not picked while its queue is full
+     - none
+   * - channel unable to send for ``BLOCK_TIMEOUT`` cycles
+     - blocked, queued and retiring symbols dropped
+     - ``CNT_DROP``, ``BLOCKED``, ``IRQ_STATUS`` bit 4
+   * - retiring symbol finds its queue full
+     - dropped
+     - ``CNT_DROP``
+   * - enable or commit over admission
+     - refused
+     - ``ADMIT_ERR``, ``IRQ_STATUS`` bit 1
+   * - enable with an invalid partition
+     - refused
+     - ``PART_ERR``, ``IRQ_STATUS`` bit 2
+   * - write to ``PART`` of an enabled channel
+     - refused
+     - ``pslverr``, ``PART_ERR``, ``IRQ_STATUS`` bit 2
+   * - tap saturation
+     - tap clamped
+     - ``CNT_SAT``, lock detector
+   * - false lock, divergence or acquisition timeout
+     - declared, reacquired when ``auto_reacq`` is set
+     - ``CNT_DECLARE``, ``DECLARED``, ``IRQ_STATUS`` bit 3
+   * - APB access to an unmapped address
+     - no effect
+     - ``pslverr``
+
+6 Resets
+========
+
+``rst_n`` resets the whole block asynchronously. Its release is synchronized by
+two flops. While the internal reset is asserted, and in the first cycle after
+its release, ``s_axis_tready``, ``m_axis_tvalid``, ``credit_ready`` and
+``pready`` are low and ``credit_restart`` is high. Every register returns to its
+reset value, every partition, FIFO and queue is emptied and every channel is
+disabled. A sample, a credit or an APB access in the second cycle after the
+release is accepted.
+
+A per-channel reset affects only its channel, as described in 4.3. Every other
+channel's output is unchanged.

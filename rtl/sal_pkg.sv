@@ -1,0 +1,366 @@
+// ============================================================================
+// sal_pkg.sv: shared sizes, configuration and transaction types
+// ============================================================================
+
+package sal_pkg;
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam int unsigned NUM_CHANNELS = 16;
+  localparam int unsigned CH_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned GEN_W = 4;
+
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned T2_W = 12;
+  localparam int unsigned TAP_W = 18;
+  localparam int unsigned Z_W = 16;
+  localparam int unsigned ERR_W = 16;
+  localparam int unsigned SOFT_W = 12;
+  localparam int unsigned LEVEL_W = 4;
+  localparam int unsigned PHASE_W = 24;
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned PHASOR_W = 16;
+
+  localparam int unsigned NUM_TAPS = 48;
+  localparam int unsigned ROW_TAPS = 16;
+  localparam int unsigned NUM_ROWS = NUM_TAPS / ROW_TAPS;
+  localparam int unsigned ROW_W = $clog2(NUM_ROWS);
+  localparam int unsigned TAP_IDX_W = $clog2(NUM_TAPS);
+  localparam int unsigned SAT_COUNT_W = $clog2(2 * NUM_TAPS + 1);
+
+  localparam int unsigned SAMPLE_RAM_DEPTH = 2048;
+  localparam int unsigned SAMPLE_ADDR_W = $clog2(SAMPLE_RAM_DEPTH);
+  localparam int unsigned PART_SIZE_W = SAMPLE_ADDR_W + 1;
+  localparam int unsigned SAMPLE_RD_LATENCY = 2;
+
+  localparam int unsigned T2_FIFO_DEPTH = 4;
+  localparam int unsigned T2_COUNT_W = $clog2(T2_FIFO_DEPTH + 1);
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned SINK_CREDIT_W = 6;
+
+  localparam int unsigned SLOT_CYCLES = 3;
+  localparam int unsigned PREFETCH_CYCLES = 3;
+  localparam int unsigned FILTER_LATENCY = 12;
+  localparam int unsigned RETIRE_LATENCY = 27;
+  localparam int unsigned FE_PASS_LATENCY_MAX = 14;
+  localparam int unsigned TURNAROUND_MAX = 36;
+  localparam int unsigned ISSUE_WAIT_MAX = 64;
+
+  // Rates are symbols per clock cycle in units of 2^-20
+  localparam int unsigned RATE_W = 16;
+  localparam int unsigned RATE_FRAC_W = 20;
+  localparam int unsigned RATE_SUM_W = RATE_W + CH_W;
+  localparam int unsigned CREDIT_W = RATE_FRAC_W + 3;
+  localparam logic [RATE_W-1:0] RATE_MIN = RATE_W'(1573);  // 0.5 Msym/s
+  localparam logic [RATE_W-1:0] RATE_MAX = RATE_W'(25165);  // 8.0 Msym/s
+  localparam logic [RATE_SUM_W-1:0] RATE_CAP_RESET = RATE_SUM_W'(301989);  // 96 Msym/s
+  localparam logic [CREDIT_W-1:0] CREDIT_ONE = CREDIT_W'(1) << RATE_FRAC_W;
+  localparam logic [CREDIT_W-1:0] CREDIT_BURST = CREDIT_W'(4) << RATE_FRAC_W;
+
+  // --------------------------------------------------------------------------
+  // Algorithm constants
+  // --------------------------------------------------------------------------
+  localparam int unsigned AGC_GAIN_W = 18;
+  localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_RESET = AGC_GAIN_W'(16384);
+  localparam int unsigned AGC_TARGET_W = 24;
+  localparam int unsigned NCO_W = 32;
+  localparam int unsigned TR_INTEG_W = 32;
+  localparam int unsigned TR_STEP_LIMIT = 1 << 29;
+  localparam int unsigned FARROW_SIXTH = 10923;
+
+  localparam int unsigned CORDIC_STAGES = 14;
+  localparam int unsigned CORDIC_XY_W = 18;
+  localparam int unsigned VECTOR_XY_W = 20;
+  localparam int unsigned VECTOR_SHIFT = 12;
+  localparam logic signed [CORDIC_XY_W-1:0] CORDIC_GAIN_INIT = CORDIC_XY_W'(39797);
+  localparam logic signed [PHASOR_W-1:0] PHASOR_ONE = PHASOR_W'(16384);
+  localparam logic signed [TAP_W-1:0] TAP_ONE = TAP_W'(65536);
+
+  typedef logic [ANGLE_W-1:0] angle_t;
+  localparam angle_t [CORDIC_STAGES-1:0] CORDIC_ATAN = '{
+      13: ANGLE_W'(1),
+      12: ANGLE_W'(3),
+      11: ANGLE_W'(5),
+      10: ANGLE_W'(10),
+      9: ANGLE_W'(20),
+      8: ANGLE_W'(41),
+      7: ANGLE_W'(81),
+      6: ANGLE_W'(163),
+      5: ANGLE_W'(326),
+      4: ANGLE_W'(651),
+      3: ANGLE_W'(1297),
+      2: ANGLE_W'(2555),
+      1: ANGLE_W'(4836),
+      0: ANGLE_W'(8192)
+  };
+
+  // --------------------------------------------------------------------------
+  // Enumerations
+  // --------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    QAM16  = 3'd0,
+    QAM32  = 3'd1,
+    QAM64  = 3'd2,
+    QAM128 = 3'd3,
+    QAM256 = 3'd4
+  } qam_e;
+
+  typedef enum logic [1:0] {
+    LOOP_ACQ  = 2'd0,
+    LOOP_TRK  = 2'd1,
+    LOOP_AUTO = 2'd2
+  } loop_mode_e;
+
+  typedef enum logic [1:0] {
+    INIT_NONE  = 2'd0,
+    INIT_FULL  = 2'd1,
+    INIT_REACQ = 2'd2
+  } init_e;
+
+  // Grid unit, Sato beta and levels per axis, indexed by qam_e
+  localparam logic [Z_W-1:0] QAM_GRID[5] = '{
+      Z_W'(2862), Z_W'(2024), Z_W'(1397), Z_W'(1000), Z_W'(694)
+  };
+  localparam logic [Z_W-1:0] QAM_BETA[5] = '{
+      Z_W'(7155), Z_W'(8096), Z_W'(7334), Z_W'(7455), Z_W'(7374)
+  };
+  localparam logic [LEVEL_W:0] QAM_LEVELS[5] = '{
+      5'd4, 5'd6, 5'd8, 5'd12, 5'd16
+  };
+
+  // --------------------------------------------------------------------------
+  // Data types
+  // --------------------------------------------------------------------------
+  typedef logic [CH_W-1:0] chan_t;
+  typedef logic [GEN_W-1:0] gen_t;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] q;
+    logic signed [SAMPLE_W-1:0] i;
+  } sample_t;
+
+  typedef struct packed {
+    logic signed [T2_W-1:0] q;
+    logic signed [T2_W-1:0] i;
+  } t2_t;
+
+  typedef struct packed {
+    logic signed [TAP_W-1:0] q;
+    logic signed [TAP_W-1:0] i;
+  } tap_t;
+
+  typedef struct packed {
+    logic signed [Z_W-1:0] q;
+    logic signed [Z_W-1:0] i;
+  } cplx_t;
+
+  // --------------------------------------------------------------------------
+  // Configuration
+  // --------------------------------------------------------------------------
+  // Shadowed per-channel fields, applied at the channel's pick
+  typedef struct packed {
+    logic [RATE_W-1:0]    rate;
+    qam_e                 qam;
+    logic [4:0]           mu_acq;
+    logic [4:0]           mu_trk;
+    logic [3:0]           leak;
+    logic [TAP_IDX_W-1:0] ref_tap;
+    loop_mode_e           loop_mode;
+    logic [3:0]           loop_kp;
+    logic [4:0]           loop_ki;
+    logic                 auto_reacq;
+  } chan_cfg_t;
+
+  // Static per-channel fields, writable only while the channel is disabled
+  typedef struct packed {
+    logic [SAMPLE_ADDR_W-1:0] part_base;
+    logic [PART_SIZE_W-1:0]   part_size;
+    logic [4:0]               agc_shift;
+    logic [4:0]               tr_kp;
+    logic [4:0]               tr_ki;
+  } chan_static_t;
+
+  // Global fields, writable only while every channel is disabled
+  typedef struct packed {
+    logic [AGC_TARGET_W-1:0] agc_target;
+    logic [23:0]             lock_var;
+    logic [25:0]             unlock_var;
+    logic [27:0]             lock_pwr;
+    logic [29:0]             unlock_pwr;
+    logic [3:0]              plateau_shift;
+    logic [15:0]             sat_limit;
+    logic [7:0]              acq_timeout;
+    logic [15:0]             block_timeout;
+  } global_cfg_t;
+
+  // The block's configuration as seen by the units
+  typedef struct packed {
+    chan_cfg_t [NUM_CHANNELS-1:0]    chan;
+    chan_static_t [NUM_CHANNELS-1:0] stat;
+    global_cfg_t                     glb;
+  } sal_cfg_t;
+
+  // --------------------------------------------------------------------------
+  // Per-channel control from Control
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [NUM_CHANNELS-1:0] active;      // enabled and accepting samples
+    logic [NUM_CHANNELS-1:0] chan_reset;  // one-cycle per-channel reset
+    gen_t [NUM_CHANNELS-1:0] gen;         // reset generation
+  } chan_ctl_t;
+
+  // --------------------------------------------------------------------------
+  // Ingress and front end
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic  valid;
+    chan_t channel;
+  } sample_req_t;
+
+  typedef struct packed {
+    logic    valid;
+    sample_t sample;
+  } sample_rsp_t;
+
+  typedef struct packed {
+    logic  valid;
+    chan_t channel;
+  } t2_pop_req_t;
+
+  typedef struct packed {
+    t2_t newer;
+    t2_t older;
+  } t2_pair_t;
+
+  typedef struct packed {
+    logic [AGC_GAIN_W-1:0]        gain;
+    t2_t [3:0]                    hist;
+    logic [NCO_W-1:0]             frac;
+    logic [1:0]                   need;
+    logic                         on_time;
+    t2_t                          prev;
+    t2_t                          mid;
+    logic signed [TR_INTEG_W-1:0] integ;
+    logic signed [TR_INTEG_W-1:0] step_adj;
+  } fe_state_t;
+
+  // --------------------------------------------------------------------------
+  // Scheduler pick and engine slot
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic  valid;
+    chan_t channel;
+  } pick_t;
+
+  // Sampled by Control at the pick and carried with the symbol
+  typedef struct packed {
+    gen_t      gen;
+    init_e     init;
+    logic      commit;
+    chan_cfg_t cfg;
+  } pick_ctl_t;
+
+  typedef struct packed {
+    tap_t [ROW_TAPS-1:0] taps;
+    t2_t [ROW_TAPS-1:0]  delay;
+  } ctx_row_t;
+
+  // Channel state held in the state array
+  typedef struct packed {
+    logic [PHASE_W-1:0]      theta;
+    logic [PHASE_W-1:0]      integ;
+    cplx_t                   pend_err;
+    logic [1:0]              pend_flags;
+    logic [4:0]              pend_mu;
+    logic [3:0]              pend_leak;
+    logic                    locked;
+    logic                    tracking;
+    logic [7:0]              win_count;
+    logic signed [21:0]      eps_sum;
+    logic [28:0]             eps_sq_sum;
+    logic [25:0]             var_sum;
+    logic [27:0]             pwr64;
+    logic [29:0]             pwr256;
+    logic [29:0]             prev_pwr256;
+    logic [15:0]             sat_sum;
+    logic [9:0]              flag_sum;
+    logic [1:0]              lock_run;
+    logic [1:0]              bad_run;
+    logic [7:0]              acq_windows;
+  } chan_state_t;
+
+  // Slot header handed from the context manager to the engine and carrier
+  typedef struct packed {
+    logic        valid;
+    chan_t       channel;
+    pick_ctl_t   ctl;
+    chan_state_t state;
+    t2_pair_t    fresh;
+  } slot_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [ROW_W-1:0] row;
+    ctx_row_t         data;
+  } row_rd_t;
+
+  typedef struct packed {
+    logic             valid;
+    chan_t            channel;
+    logic [ROW_W-1:0] row;
+    ctx_row_t         data;
+  } row_wb_t;
+
+  typedef struct packed {
+    logic                   valid;
+    cplx_t                  y;
+    logic [SAT_COUNT_W-1:0] sat_count;
+  } filter_rsp_t;
+
+  // --------------------------------------------------------------------------
+  // Output symbol and retire
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                     lock;
+    logic [LEVEL_W-1:0]       hard_q;
+    logic [LEVEL_W-1:0]       hard_i;
+    logic signed [SOFT_W-1:0] soft_q;
+    logic signed [SOFT_W-1:0] soft_i;
+  } symbol_t;
+
+  typedef struct packed {
+    logic        valid;
+    chan_t       channel;
+    gen_t        gen;
+    chan_state_t state;
+    symbol_t     symbol;
+    logic [1:0]  flags;
+    logic [SAT_COUNT_W-1:0] sat_count;
+    logic        window_end;
+    logic [29:0] window_pwr;
+    logic [9:0]  window_flags;
+    logic        declare;
+  } retire_t;
+
+  typedef struct packed {
+    logic    valid;
+    chan_t   channel;
+    gen_t    gen;
+    symbol_t symbol;
+  } egress_req_t;
+
+  // --------------------------------------------------------------------------
+  // Per-channel events counted by Control
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [NUM_CHANNELS-1:0] overflow;
+    logic [NUM_CHANNELS-1:0] discard;
+  } ingress_events_t;
+
+  typedef struct packed {
+    logic [NUM_CHANNELS-1:0][1:0] drop;  // symbols dropped this cycle
+    logic [NUM_CHANNELS-1:0]      blocked;
+  } egress_events_t;
+
+endpackage
