@@ -44,7 +44,6 @@ package sal_pkg;
   localparam int unsigned FILTER_LATENCY = 12;
   localparam int unsigned RETIRE_LATENCY = 27;
   localparam int unsigned FE_PASS_LATENCY_MAX = 14;
-  localparam int unsigned TURNAROUND_MAX = 36;
   localparam int unsigned ISSUE_WAIT_MAX = 64;
 
   // Rates are symbols per clock cycle in units of 2^-20
