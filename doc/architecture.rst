@@ -223,8 +223,9 @@ widths come from ``sal_pkg``.
      - drop counts per cycle, blocked state
 
 A symbol is stale when its ``gen`` differs from ``chan_ctl.gen`` of its channel
-at retire. A stale symbol clears its channel's in-flight flag and does nothing
-else: no state write, no output and no count.
+at retire, or when it retires in its channel's reset cycle (the generation
+advances only at the end of that cycle). A stale symbol clears its channel's
+in-flight flag and does nothing else: no state write, no output and no count.
 
 4 Front End
 ===========

@@ -1,0 +1,305 @@
+// ============================================================================
+// sal_ingress.sv: sample input into partitioned sample RAM
+// ============================================================================
+
+module sal_ingress
+  import sal_pkg::*;
+#(
+    parameter type req_t = sal_pkg::sample_req_t,
+    parameter type rsp_t = sal_pkg::sample_rsp_t,
+    parameter type events_t = sal_pkg::ingress_events_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  sal_cfg_t                     cfg,
+    input  chan_ctl_t                    chan_ctl,
+    input  logic                         s_axis_tvalid,
+    output logic                         s_axis_tready,
+    input  logic      [            31:0] s_axis_tdata,
+    input  logic      [        CH_W-1:0] s_axis_tdest,
+    input  req_t                         sample_req,
+    output rsp_t                         sample_rsp,
+    output logic      [NUM_CHANNELS-1:0] avail,
+    output logic      [NUM_CHANNELS-1:0] fill_high,
+    output events_t                      events
+);
+
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_W = $bits(sample_t);
+  localparam int unsigned WORD_W = HALVES * HALF_W;
+  localparam int unsigned RAM_WORDS = SAMPLE_RAM_DEPTH / HALVES;
+  localparam int unsigned WORD_ADDR_W = SAMPLE_ADDR_W - 1;
+
+  typedef logic [SAMPLE_ADDR_W-1:0] address_t;
+  typedef logic [PART_SIZE_W-1:0] count_t;
+
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+  logic    tready_q;
+  logic    in_valid;
+  chan_t   in_channel;
+  logic    in_discard;
+  sample_t in_sample;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tready_q   <= 1'b0;
+      in_valid   <= 1'b0;
+      in_channel <= '0;
+      in_discard <= 1'b0;
+    end else begin
+      tready_q   <= 1'b1;
+      in_valid   <= s_axis_tvalid && tready_q;
+      in_channel <= s_axis_tdest;
+      in_discard <= !chan_ctl.active[s_axis_tdest] || chan_ctl.chan_reset[s_axis_tdest];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_sample <= s_axis_tdata;
+  end
+
+  assign s_axis_tready = tready_q;
+
+  // ==========================================================================
+  // Partition accounting
+  // ==========================================================================
+  address_t [NUM_CHANNELS-1:0] write_offset;
+  address_t [NUM_CHANNELS-1:0] read_offset;
+  count_t   [NUM_CHANNELS-1:0] occupancy;
+
+  address_t                    in_base;
+  count_t                      in_size;
+  address_t                    in_offset;
+  address_t                    write_offset_step;
+  count_t                      write_sum;
+  logic                        in_full;
+  logic                        discard_event;
+  logic                        overflow_event;
+  logic                        accept;
+
+  assign in_base = cfg.stat[in_channel].part_base;
+  assign in_size = cfg.stat[in_channel].part_size;
+  assign in_offset = write_offset[in_channel];
+  assign in_full = (occupancy[in_channel] == in_size);
+  assign write_sum = count_t'(in_base) + count_t'(in_offset);
+
+  assign write_offset_step = (count_t'(in_offset) + 1'b1 == in_size) ? '0 : in_offset + 1'b1;
+
+  // A sample whose channel enters reset while it sits here is dropped without
+  // an event, because it was accepted before the reset cycle.
+  assign discard_event = in_valid && in_discard;
+  assign overflow_event = in_valid && !in_discard && in_full;
+  assign accept = in_valid && !in_discard && !in_full && !chan_ctl.chan_reset[in_channel];
+
+  // Pop side
+  address_t read_base;
+  count_t   read_size;
+  address_t read_offset_now;
+  address_t read_offset_step;
+  count_t   read_sum;
+
+  assign read_base = cfg.stat[sample_req.channel].part_base;
+  assign read_size = cfg.stat[sample_req.channel].part_size;
+  assign read_offset_now = read_offset[sample_req.channel];
+  assign read_sum = count_t'(read_base) + count_t'(read_offset_now);
+
+  assign read_offset_step =
+      (count_t'(read_offset_now) + 1'b1 == read_size) ? '0 : read_offset_now + 1'b1;
+
+  // Per-channel next state
+  address_t [NUM_CHANNELS-1:0] write_offset_next;
+  address_t [NUM_CHANNELS-1:0] read_offset_next;
+  count_t   [NUM_CHANNELS-1:0] occupancy_next;
+  logic     [NUM_CHANNELS-1:0] avail_next;
+  logic     [NUM_CHANNELS-1:0] fill_high_next;
+  logic     [NUM_CHANNELS-1:0] push;
+  logic     [NUM_CHANNELS-1:0] pop;
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      push[channel] = accept && (in_channel == chan_t'(channel));
+      pop[channel] = sample_req.valid && (sample_req.channel == chan_t'(channel));
+
+      write_offset_next[channel] = write_offset[channel];
+      read_offset_next[channel] = read_offset[channel];
+      occupancy_next[channel] = occupancy[channel] + count_t'(push[channel]) - count_t'(pop[channel]);
+      if (push[channel]) begin
+        write_offset_next[channel] = write_offset_step;
+      end
+      if (pop[channel]) begin
+        read_offset_next[channel] = read_offset_step;
+      end
+
+      // The sample counted in this cycle is written to the RAM in the next
+      // cycle, so it is left out of avail for one more cycle.
+      avail_next[channel] = (occupancy[channel] > count_t'(pop[channel]));
+
+      if (chan_ctl.chan_reset[channel]) begin
+        write_offset_next[channel] = '0;
+        read_offset_next[channel] = '0;
+        occupancy_next[channel] = '0;
+        avail_next[channel] = 1'b0;
+      end
+
+      fill_high_next[channel] = (occupancy_next[channel] >= cfg.stat[channel].part_size -
+                                 (cfg.stat[channel].part_size >> 2));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_offset <= '0;
+      read_offset  <= '0;
+      occupancy    <= '0;
+      avail        <= '0;
+      fill_high    <= '0;
+    end else begin
+      write_offset <= write_offset_next;
+      read_offset  <= read_offset_next;
+      occupancy    <= occupancy_next;
+      avail        <= avail_next;
+      fill_high    <= fill_high_next;
+    end
+  end
+
+  // Events
+  events_t events_next;
+
+  always_comb begin
+    events_next = '0;
+    events_next.discard[in_channel] = discard_event;
+    events_next.overflow[in_channel] = overflow_event;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events <= events_next;
+    end
+  end
+
+  // ==========================================================================
+  // Sample RAM
+  // ==========================================================================
+  logic                       write_valid;
+  address_t                   write_address;
+  sample_t                    write_sample;
+  logic     [WORD_ADDR_W-1:0] ram_wr_addr;
+  logic     [     HALVES-1:0] ram_wr_mask;
+  logic     [     WORD_W-1:0] ram_rd_data;
+  address_t                   read_address;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid   <= 1'b0;
+      write_address <= '0;
+    end else begin
+      write_valid   <= accept;
+      write_address <= address_t'(write_sum);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_sample <= in_sample;
+  end
+
+  assign ram_wr_addr  = write_address[SAMPLE_ADDR_W-1:1];
+  assign ram_wr_mask  = {write_address[0], !write_address[0]};
+  assign read_address = address_t'(read_sum);
+
+  // Reads may hit the word being written, always in its other half, so the
+  // old word returned by the RAM is correct for the half that is read.
+  sal_ram_1r1w #(
+      .DEPTH     (RAM_WORDS),
+      .WIDTH     (WORD_W),
+      .MASK_WIDTH(HALVES)
+  ) u_sample_ram (
+      .clk    (clk),
+      .wr_en  (write_valid),
+      .wr_addr(ram_wr_addr),
+      .wr_mask(ram_wr_mask),
+      .wr_data({write_sample, write_sample}),
+      .rd_en  (sample_req.valid),
+      .rd_addr(read_address[SAMPLE_ADDR_W-1:1]),
+      .rd_data(ram_rd_data)
+  );
+
+  // ==========================================================================
+  // Read response
+  // ==========================================================================
+  logic    read_valid;
+  logic    read_half;
+  logic    response_valid;
+  sample_t response_sample;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid     <= 1'b0;
+      read_half      <= 1'b0;
+      response_valid <= 1'b0;
+    end else begin
+      read_valid     <= sample_req.valid;
+      read_half      <= read_address[0];
+      response_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    response_sample <= read_half ? ram_rd_data[HALF_W+:HALF_W] : ram_rd_data[0+:HALF_W];
+  end
+
+  always_comb begin
+    sample_rsp        = '0;
+    sample_rsp.valid  = response_valid;
+    sample_rsp.sample = response_sample;
+  end
+
+  // Configuration fields owned by other units
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg.chan, cfg.glb, chan_ctl.gen};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  pop_only_when_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sample_req.valid |-> avail[sample_req.channel]);
+
+  response_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sample_req.valid |-> ##SAMPLE_RD_LATENCY sample_rsp.valid);
+
+  no_response_without_request :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_rsp.valid |-> $past(
+      sample_req.valid, SAMPLE_RD_LATENCY
+  ));
+
+  write_inside_partition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept |-> write_sum < count_t'(in_base) + in_size
+                   && write_sum < count_t'(SAMPLE_RAM_DEPTH));
+
+  read_inside_partition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sample_req.valid |-> read_sum < count_t'(read_base) + read_size
+                   && read_sum < count_t'(SAMPLE_RAM_DEPTH));
+
+  tready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assertions
+    occupancy_within_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     occupancy[channel] <= cfg.stat[channel].part_size);
+
+    avail_has_sample :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     avail[channel] |-> occupancy[channel] != '0);
+  end
+`endif
+
+endmodule
