@@ -443,6 +443,10 @@ reads 1.
 4.2 Configuration and Commit
 ----------------------------
 
+``qam`` codes 0 to 4 select 16-, 32-, 64-, 128- and 256-QAM. Codes 5 to 7 are
+reserved and slice as 16-QAM. ``loop_mode`` 0, 1 and 2 select acquisition,
+tracking and automatic, and the reserved code 3 runs as acquisition.
+
 ``CFG0`` to ``CFG2`` are shadow registers. Writing them changes nothing that the
 channel uses. A ``COMMIT`` bit set for an enabled channel requests that the
 shadow set be applied. The commit is checked against admission (4.4) in its

@@ -1,0 +1,477 @@
+// ============================================================================
+// sal_carrier.sv: carrier recovery, slicer and lock detector pipeline
+// ============================================================================
+
+module sal_carrier
+  import sal_pkg::*;
+#(
+    parameter type slot_t   = sal_pkg::slot_t,
+    parameter type rsp_t    = sal_pkg::filter_rsp_t,
+    parameter type retire_t = sal_pkg::retire_t
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  sal_cfg_t cfg,
+    input  slot_t    slot,
+    input  rsp_t     filter_rsp,
+    output retire_t  retire
+);
+
+  // --------------------------------------------------------------------------
+  // Stage map, in cycles after slot start
+  // --------------------------------------------------------------------------
+  localparam int unsigned PHASOR_LATENCY = 8;
+  localparam int unsigned DEROTATE_STAGE = FILTER_LATENCY;
+  localparam int unsigned SLICE_STAGE = DEROTATE_STAGE + 2;
+  localparam int unsigned DETECT_STAGE = SLICE_STAGE + 2;
+  localparam int unsigned ERROR_STAGE = DETECT_STAGE + 3;
+  localparam int unsigned POWER_STAGE = DETECT_STAGE + 5;
+  localparam int unsigned UPDATE_STAGE = DETECT_STAGE + 8;
+  localparam int unsigned RETIRE_STAGE = UPDATE_STAGE + 2;
+  localparam int unsigned CARRIER_LATENCY = RETIRE_STAGE + 1;
+
+  localparam int unsigned PHASOR_HOLD = DETECT_STAGE - PHASOR_LATENCY;
+  localparam int unsigned Z_HOLD = DETECT_STAGE - DEROTATE_STAGE;
+  localparam int unsigned SAT_HOLD = RETIRE_STAGE - DEROTATE_STAGE;
+  localparam int unsigned ZD_HOLD = DETECT_STAGE - SLICE_STAGE;
+  localparam int unsigned ERROR_HOLD = UPDATE_STAGE - ERROR_STAGE;
+  localparam int unsigned POWER_HOLD = UPDATE_STAGE - POWER_STAGE;
+  localparam int unsigned SYMBOL_HOLD = RETIRE_STAGE - DETECT_STAGE;
+
+  // A header is read for the last time in RETIRE_STAGE, and slots are at
+  // least SLOT_CYCLES apart, so it is overwritten only after that.
+  localparam int unsigned HEADER_DEPTH = (RETIRE_STAGE + SLOT_CYCLES - 1) / SLOT_CYCLES;
+  localparam int unsigned HEADER_INDEX_W = $clog2(HEADER_DEPTH);
+
+  localparam int unsigned POWER_W = 22;
+  localparam int unsigned PRODUCT_W = Z_W + PHASOR_W;
+  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned DEROTATE_SHIFT = $clog2(PHASOR_ONE);
+
+  localparam logic signed [SUM_W-1:0] DEROTATE_BIAS = SUM_W'(1) <<< (DEROTATE_SHIFT - 1);
+  localparam logic signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
+  localparam logic signed [Z_W-1:0] Z_MIN = {1'b1, {(Z_W - 1) {1'b0}}};
+  localparam logic signed [ANGLE_W-1:0] EPS_LIMIT = ANGLE_W'(1) <<< (ANGLE_W - 2);
+
+  if (CARRIER_LATENCY != RETIRE_LATENCY) begin : g_latency_check
+    $error(
+        "sal_carrier: latency %0d differs from RETIRE_LATENCY %0d", CARRIER_LATENCY, RETIRE_LATENCY
+    );
+  end
+
+  if (PHASOR_LATENCY > DEROTATE_STAGE) begin : g_phasor_check
+    $error("sal_carrier: phasor latency %0d exceeds the filter latency", PHASOR_LATENCY);
+  end
+
+  typedef logic [HEADER_INDEX_W-1:0] header_index_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // The pending update fields carry the step size and leak chosen at slot
+  // start, and the gated error and flags are filled in later.
+  typedef struct packed {
+    chan_t       channel;
+    gen_t        gen;
+    qam_e        qam;
+    loop_mode_e  loop_mode;
+    logic [3:0]  loop_kp;
+    logic [4:0]  loop_ki;
+    chan_state_t state;
+  } header_t;
+
+  typedef struct packed {
+    logic [LEVEL_W-1:0]       level_q;
+    logic [LEVEL_W-1:0]       level_i;
+    logic signed [SOFT_W-1:0] soft_q;
+    logic signed [SOFT_W-1:0] soft_i;
+  } decided_t;
+
+  function automatic logic signed [Z_W-1:0] derotate(input sum_t sum);
+    sum_t rounded;
+    rounded = (sum + DEROTATE_BIAS) >>> DEROTATE_SHIFT;
+    if ((&rounded[SUM_W-1:Z_W-1]) || !(|rounded[SUM_W-1:Z_W-1])) begin
+      derotate = rounded[Z_W-1:0];
+    end else begin
+      derotate = rounded[SUM_W-1] ? Z_MIN : Z_MAX;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Slot headers and stage valids
+  // ==========================================================================
+  header_t       [HEADER_DEPTH-1:0] header_ring;
+  header_t                          header_in;
+  header_index_t                    write_index;
+  logic          [  RETIRE_STAGE:1] stage_valid;
+  header_index_t [  RETIRE_STAGE:1] stage_index;
+
+  always_comb begin
+    header_in                  = '0;
+    header_in.channel          = slot.channel;
+    header_in.gen              = slot.ctl.gen;
+    header_in.qam              = slot.ctl.cfg.qam;
+    header_in.loop_mode        = slot.ctl.cfg.loop_mode;
+    header_in.loop_kp          = slot.ctl.cfg.loop_kp;
+    header_in.loop_ki          = slot.ctl.cfg.loop_ki;
+    header_in.state            = slot.state;
+    header_in.state.pend_err   = '0;
+    header_in.state.pend_flags = '0;
+    header_in.state.pend_mu    = slot.state.locked ? slot.ctl.cfg.mu_trk : slot.ctl.cfg.mu_acq;
+    header_in.state.pend_leak  = slot.ctl.cfg.leak;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_index <= '0;
+    end else if (slot.valid) begin
+      write_index <= (write_index == header_index_t'(HEADER_DEPTH - 1)) ? '0 : write_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot.valid) begin
+      header_ring[write_index] <= header_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[RETIRE_STAGE-1:1], slot.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_index <= {stage_index[RETIRE_STAGE-1:1], write_index};
+  end
+
+  // ==========================================================================
+  // Phasor, from slot start
+  // ==========================================================================
+  cplx_t                 phasor;
+  cplx_t [PHASOR_HOLD:1] phasor_q;
+
+  sal_phasor u_phasor (
+      .clk   (clk),
+      .angle (slot.state.theta[PHASE_W-1-:ANGLE_W]),
+      .phasor(phasor)
+  );
+
+  always_ff @(posedge clk) begin
+    phasor_q <= {phasor_q[PHASOR_HOLD-1:1], phasor};
+  end
+
+  // ==========================================================================
+  // Derotation
+  // ==========================================================================
+  cplx_t                                  derotate_phasor;
+  product_t                               z_cos_i_q;
+  product_t                               z_sin_q_q;
+  product_t                               z_cos_q_q;
+  product_t                               z_sin_i_q;
+  cplx_t                                  zd_q;
+  cplx_t    [  Z_HOLD:1]                  z_q;
+  cplx_t    [ ZD_HOLD:1]                  zd_hold_q;
+  logic     [SAT_HOLD:1][SAT_COUNT_W-1:0] sat_count_q;
+
+  assign derotate_phasor = phasor_q[DEROTATE_STAGE-PHASOR_LATENCY];
+
+  always_ff @(posedge clk) begin
+    z_cos_i_q <= filter_rsp.y.i * derotate_phasor.i;
+    z_sin_q_q <= filter_rsp.y.q * derotate_phasor.q;
+    z_cos_q_q <= filter_rsp.y.q * derotate_phasor.i;
+    z_sin_i_q <= filter_rsp.y.i * derotate_phasor.q;
+  end
+
+  always_ff @(posedge clk) begin
+    zd_q.i <= derotate(SUM_W'(z_cos_i_q) + SUM_W'(z_sin_q_q));
+    zd_q.q <= derotate(SUM_W'(z_cos_q_q) - SUM_W'(z_sin_i_q));
+  end
+
+  always_ff @(posedge clk) begin
+    z_q         <= {z_q[Z_HOLD-1:1], filter_rsp.y};
+    sat_count_q <= {sat_count_q[SAT_HOLD-1:1], filter_rsp.sat_count};
+    zd_hold_q   <= {zd_hold_q[ZD_HOLD-1:1], zd_q};
+  end
+
+  // ==========================================================================
+  // Header reads
+  // ==========================================================================
+  // Each read selects among the written entries only, so an index outside
+  // the ring never reaches the datapath.
+  header_index_t       update_index;
+  header_index_t       retire_index;
+  qam_e                slice_qam;
+  qam_e                slice_qam_q;
+  chan_state_t         update_state;
+  loop_mode_e          update_loop_mode;
+  logic          [3:0] update_loop_kp;
+  logic          [4:0] update_loop_ki;
+  chan_t               retire_channel;
+  gen_t                retire_gen;
+
+  assign update_index = stage_index[UPDATE_STAGE];
+  assign retire_index = stage_index[RETIRE_STAGE];
+
+  // The constellation is read one cycle ahead of the slicer
+  always_comb begin
+    slice_qam = header_ring[0].qam;
+    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
+      if (stage_index[SLICE_STAGE-1] == header_index_t'(entry)) begin
+        slice_qam = header_ring[entry].qam;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slice_qam_q <= slice_qam;
+  end
+
+  always_comb begin
+    update_state     = header_ring[0].state;
+    update_loop_mode = header_ring[0].loop_mode;
+    update_loop_kp   = header_ring[0].loop_kp;
+    update_loop_ki   = header_ring[0].loop_ki;
+    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
+      if (update_index == header_index_t'(entry)) begin
+        update_state     = header_ring[entry].state;
+        update_loop_mode = header_ring[entry].loop_mode;
+        update_loop_kp   = header_ring[entry].loop_kp;
+        update_loop_ki   = header_ring[entry].loop_ki;
+      end
+    end
+  end
+
+  always_comb begin
+    retire_channel = header_ring[0].channel;
+    retire_gen     = header_ring[0].gen;
+    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
+      if (retire_index == header_index_t'(entry)) begin
+        retire_channel = header_ring[entry].channel;
+        retire_gen     = header_ring[entry].gen;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slicer
+  // ==========================================================================
+  cplx_t                    decision;
+  cplx_t                    beta;
+  decided_t                 decided;
+  decided_t [SYMBOL_HOLD:1] decided_q;
+
+  sal_slicer u_slicer (
+      .clk     (clk),
+      .qam     (slice_qam_q),
+      .zd      (zd_q),
+      .decision(decision),
+      .beta    (beta),
+      .level_i (decided.level_i),
+      .level_q (decided.level_q),
+      .soft_i  (decided.soft_i),
+      .soft_q  (decided.soft_q)
+  );
+
+  always_ff @(posedge clk) begin
+    decided_q <= {decided_q[SYMBOL_HOLD-1:1], decided};
+  end
+
+  // ==========================================================================
+  // Phase detector, beside the flags
+  // ==========================================================================
+  angle_t                    phi;
+  logic signed [ANGLE_W-1:0] eps;
+
+  sal_detector u_detector (
+      .clk     (clk),
+      .zd      (zd_hold_q[ZD_HOLD]),
+      .decision(decision),
+      .phi     (phi),
+      .eps     (eps)
+  );
+
+  // ==========================================================================
+  // Stop-and-go flags and gated error
+  // ==========================================================================
+  cplx_t                             gated_error;
+  logic  [         1:0]              flags;
+  logic  [ POWER_W-1:0]              error_power;
+  cplx_t [ERROR_HOLD:1]              gated_error_q;
+  logic  [ERROR_HOLD:1][        1:0] flags_q;
+  logic  [POWER_HOLD:1][POWER_W-1:0] error_power_q;
+
+  sal_stop_and_go #(
+      .POWER_W(POWER_W)
+  ) u_stop_and_go (
+      .clk        (clk),
+      .z          (z_q[Z_HOLD]),
+      .phasor     (phasor_q[PHASOR_HOLD]),
+      .decision   (decision),
+      .beta       (beta),
+      .gated_error(gated_error),
+      .flags      (flags),
+      .error_power(error_power)
+  );
+
+  always_ff @(posedge clk) begin
+    gated_error_q <= {gated_error_q[ERROR_HOLD-1:1], gated_error};
+    flags_q       <= {flags_q[ERROR_HOLD-1:1], flags};
+    error_power_q <= {error_power_q[POWER_HOLD-1:1], error_power};
+  end
+
+  // ==========================================================================
+  // Phase loop and lock detector
+  // ==========================================================================
+  chan_state_t        symbol_state;
+  chan_state_t        next_state;
+  logic               declare;
+  logic               window_end;
+  logic        [29:0] window_pwr;
+  logic        [ 9:0] window_flags;
+
+  always_comb begin
+    symbol_state            = update_state;
+    symbol_state.pend_err   = gated_error_q[ERROR_HOLD];
+    symbol_state.pend_flags = flags_q[ERROR_HOLD];
+  end
+
+  sal_lock_detector #(
+      .POWER_W(POWER_W)
+  ) u_lock_detector (
+      .clk         (clk),
+      .thresholds  (cfg.glb),
+      .state       (symbol_state),
+      .loop_mode   (update_loop_mode),
+      .loop_kp     (update_loop_kp),
+      .loop_ki     (update_loop_ki),
+      .phi         (phi),
+      .eps         (eps),
+      .error_power (error_power_q[POWER_HOLD]),
+      .sat_count   (sat_count_q[UPDATE_STAGE-DEROTATE_STAGE]),
+      .next_state  (next_state),
+      .declare     (declare),
+      .window_end  (window_end),
+      .window_pwr  (window_pwr),
+      .window_flags(window_flags)
+  );
+
+  // ==========================================================================
+  // Retire
+  // ==========================================================================
+  logic                          retire_valid_q;
+  chan_t                         retire_channel_q;
+  gen_t                          retire_gen_q;
+  chan_state_t                   retire_state_q;
+  decided_t                      retire_decided_q;
+  logic        [SAT_COUNT_W-1:0] retire_sat_count_q;
+  logic                          retire_window_end_q;
+  logic        [           29:0] retire_window_pwr_q;
+  logic        [            9:0] retire_window_flags_q;
+  logic                          retire_declare_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid_q <= 1'b0;
+    end else begin
+      retire_valid_q <= stage_valid[RETIRE_STAGE];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retire_channel_q      <= retire_channel;
+    retire_gen_q          <= retire_gen;
+    retire_state_q        <= next_state;
+    retire_decided_q      <= decided_q[SYMBOL_HOLD];
+    retire_sat_count_q    <= sat_count_q[SAT_HOLD];
+    retire_window_end_q   <= window_end;
+    retire_window_pwr_q   <= window_pwr;
+    retire_window_flags_q <= window_flags;
+    retire_declare_q      <= declare;
+  end
+
+  always_comb begin
+    retire               = '0;
+    retire.valid         = retire_valid_q;
+    retire.channel       = retire_channel_q;
+    retire.gen           = retire_gen_q;
+    retire.state         = retire_state_q;
+    retire.symbol.lock   = retire_state_q.locked;
+    retire.symbol.hard_i = retire_decided_q.level_i;
+    retire.symbol.hard_q = retire_decided_q.level_q;
+    retire.symbol.soft_i = retire_decided_q.soft_i;
+    retire.symbol.soft_q = retire_decided_q.soft_q;
+    retire.flags         = retire_state_q.pend_flags;
+    retire.sat_count     = retire_sat_count_q;
+    retire.window_end    = retire_window_end_q;
+    retire.window_pwr    = retire_window_pwr_q;
+    retire.window_flags  = retire_window_flags_q;
+    retire.declare       = retire_declare_q;
+  end
+
+  // Only the header and state fields of the carrier are used here
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg.chan, cfg.stat, slot.fresh, slot.ctl.init, slot.ctl.commit,
+                           slot.ctl.cfg.rate, slot.ctl.cfg.ref_tap, slot.ctl.cfg.auto_reacq,
+                           slot.state.pend_err, slot.state.pend_flags, slot.state.pend_mu,
+                           slot.state.pend_leak, filter_rsp.valid};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic [RETIRE_LATENCY:1] slot_history;
+  logic [       LEVEL_W:0] decided_levels;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_history <= '0;
+    end else begin
+      slot_history <= {slot_history[RETIRE_LATENCY-1:1], slot.valid};
+    end
+  end
+
+  // Codes above 256-QAM are sliced as 16-QAM
+  always_comb begin
+    decided_levels = QAM_LEVELS[QAM16];
+    for (int unsigned code = 0; code < $size(QAM_LEVELS); code++) begin
+      if (header_ring[stage_index[DETECT_STAGE]].qam == qam_e'(code)) begin
+        decided_levels = QAM_LEVELS[code];
+      end
+    end
+  end
+
+  slot_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) slot.valid |=> !slot.valid ##1 !slot.valid);
+
+  retire_after_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot.valid |-> ##RETIRE_LATENCY retire.valid);
+
+  retire_from_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid |-> slot_history[RETIRE_LATENCY]);
+
+  filter_after_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot.valid |-> ##FILTER_LATENCY filter_rsp.valid);
+
+  filter_from_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   filter_rsp.valid |-> slot_history[FILTER_LATENCY]);
+
+  eps_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[UPDATE_STAGE] |-> eps >= -EPS_LIMIT && eps <= EPS_LIMIT);
+
+  level_i_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[DETECT_STAGE] |-> (LEVEL_W + 1)'(decided.level_i) < decided_levels);
+
+  level_q_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[DETECT_STAGE] |-> (LEVEL_W + 1)'(decided.level_q) < decided_levels);
+`endif
+
+endmodule

@@ -1,0 +1,360 @@
+// ============================================================================
+// sal_lock_detector.sv: phase loop, window statistics and lock rules
+// ============================================================================
+
+module sal_lock_detector
+  import sal_pkg::*;
+#(
+    parameter int unsigned POWER_W = 22
+) (
+    input  logic                          clk,
+    input  global_cfg_t                   thresholds,
+    // Cycle 0: the symbol's state, its pending update already in place
+    input  chan_state_t                   state,
+    input  loop_mode_e                    loop_mode,
+    input  logic        [            3:0] loop_kp,
+    input  logic        [            4:0] loop_ki,
+    input  angle_t                        phi,
+    input  logic signed [    ANGLE_W-1:0] eps,
+    input  logic        [    POWER_W-1:0] error_power,
+    input  logic        [SAT_COUNT_W-1:0] sat_count,
+    // Cycle 2, combinational
+    output chan_state_t                   next_state,
+    output logic                          declare,
+    output logic                          window_end,
+    output logic        [           29:0] window_pwr,
+    output logic        [            9:0] window_flags
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam int unsigned EPS_SUM_W = $bits(state.eps_sum);
+  localparam int unsigned EPS_SQ_W = $bits(state.eps_sq_sum);
+  localparam int unsigned VAR_W = $bits(state.var_sum);
+  localparam int unsigned PWR64_W = $bits(state.pwr64);
+  localparam int unsigned PWR256_W = $bits(state.pwr256);
+  localparam int unsigned SAT_SUM_W = $bits(state.sat_sum);
+  localparam int unsigned FLAG_SUM_W = $bits(state.flag_sum);
+  localparam int unsigned RUN_W = $bits(state.lock_run);
+  localparam int unsigned ACQ_W = $bits(state.acq_windows);
+  localparam int unsigned SHORT_WINDOW_W = 6;
+
+  localparam int unsigned SQUARE_W = 2 * ANGLE_W;
+  localparam int unsigned SQUARE_SHIFT = 8;
+  localparam int unsigned MEAN_SHIFT = 6;
+  localparam int unsigned VARIANCE_SHIFT = 6;
+  localparam int unsigned MEAN_W = EPS_SUM_W - MEAN_SHIFT;
+  localparam int unsigned FIX_BASE_W = ANGLE_W + 1;
+  localparam int unsigned MARGIN_W = VAR_W + VARIANCE_SHIFT + 4;
+  localparam int unsigned SEED_SHIFT = PHASE_W - ANGLE_W - MEAN_SHIFT;
+
+  localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(2);
+  localparam logic [ACQ_W-1:0] ACQ_MAX = '1;
+  localparam logic [SAT_SUM_W-1:0] SAT_SUM_MAX = '1;
+  localparam logic signed [FIX_BASE_W-1:0] QUARTER_TURN = FIX_BASE_W'(1) <<< (ANGLE_W - 2);
+
+  typedef logic signed [MARGIN_W-1:0] margin_t;
+
+  // State fields carried unchanged to the rules
+  typedef struct packed {
+    cplx_t               pend_err;
+    logic [1:0]          pend_flags;
+    logic [4:0]          pend_mu;
+    logic [3:0]          pend_leak;
+    logic                locked;
+    logic                tracking;
+    logic [7:0]          win_count;
+    logic [VAR_W-1:0]    var_sum;
+    logic [PWR256_W-1:0] prev_pwr256;
+    logic [RUN_W-1:0]    lock_run;
+    logic [RUN_W-1:0]    bad_run;
+    logic [ACQ_W-1:0]    acq_windows;
+  } carried_t;
+
+  // ==========================================================================
+  // Phase loop
+  // ==========================================================================
+  // The loop runs as a PI loop in tracking mode, or in automatic mode once
+  // the channel tracks.
+  logic               pi_mode;
+  logic               auto_mode;
+  logic [PHASE_W-1:0] loop_theta;
+  logic [PHASE_W-1:0] loop_integ;
+
+  assign pi_mode   = (loop_mode == LOOP_TRK) || (loop_mode == LOOP_AUTO && state.tracking);
+  assign auto_mode = loop_mode == LOOP_AUTO;
+
+  sal_phase_loop u_phase_loop (
+      .clk       (clk),
+      .eps       (eps),
+      .pi_mode   (pi_mode),
+      .loop_kp   (loop_kp),
+      .loop_ki   (loop_ki),
+      .theta     (state.theta),
+      .integ     (state.integ),
+      .theta_next(loop_theta),
+      .integ_next(loop_integ)
+  );
+
+  // ==========================================================================
+  // Cycle 0: running sums
+  // ==========================================================================
+  // eps * eps is formed from phi * phi so that the multiplier does not wait
+  // for the fold. A folded eps is +-2^15 - phi, which adds 2^22 -+ 2^8 phi to
+  // the square after the shift by eight.
+  logic                         fold_positive;
+  logic                         fold_negative;
+  logic signed [   ANGLE_W-1:0] phi_signed;
+  logic signed [FIX_BASE_W-1:0] fix_base;
+  logic        [ EPS_SUM_W-1:0] eps_sum_new;
+  logic        [   SAT_SUM_W:0] sat_sum_wide;
+  logic        [  PWR256_W-1:0] prev_pwr256_shifted;
+
+  assign fold_positive = phi_signed > ANGLE_W'(QUARTER_TURN);
+  assign fold_negative = phi_signed < -ANGLE_W'(QUARTER_TURN);
+  assign phi_signed = $signed(phi);
+  assign fix_base = fold_positive ? QUARTER_TURN - FIX_BASE_W'(phi_signed)
+                                  : QUARTER_TURN + FIX_BASE_W'(phi_signed);
+  assign eps_sum_new = state.eps_sum + EPS_SUM_W'(eps);
+  assign sat_sum_wide = (SAT_SUM_W + 1)'(state.sat_sum) + (SAT_SUM_W + 1)'(sat_count);
+  assign prev_pwr256_shifted = state.prev_pwr256 >> thresholds.plateau_shift;
+
+  logic                         window_short_1_q;
+  logic                         window_long_1_q;
+  logic                         pi_mode_1_q;
+  logic                         seed_allowed_1_q;
+  logic                         fold_1_q;
+  logic signed [FIX_BASE_W-1:0] fix_base_1_q;
+  logic signed [  SQUARE_W-1:0] phi_square_1_q;
+  logic signed [ EPS_SUM_W-1:0] eps_sum_1_q;
+  logic        [  EPS_SQ_W-1:0] eps_sq_sum_1_q;
+  logic        [   PWR64_W-1:0] pwr64_1_q;
+  logic        [  PWR256_W-1:0] pwr256_1_q;
+  logic        [ SAT_SUM_W-1:0] sat_sum_1_q;
+  logic        [FLAG_SUM_W-1:0] flag_sum_1_q;
+  logic        [     ACQ_W-1:0] acq_windows_1_q;
+  logic        [  PWR256_W-1:0] plateau_limit_1_q;
+  logic signed [       VAR_W:0] var_room_1_q;
+  carried_t                     carried;
+  carried_t                     state_1_q;
+  logic        [FLAG_SUM_W-1:0] flag_sum_new;
+  logic        [ SAT_SUM_W-1:0] sat_sum_new;
+  logic        [     ACQ_W-1:0] acq_windows_new;
+  logic signed [       VAR_W:0] var_room;
+
+  assign sat_sum_new = sat_sum_wide[SAT_SUM_W] ? SAT_SUM_MAX : sat_sum_wide[SAT_SUM_W-1:0];
+  assign acq_windows_new = (state.acq_windows == ACQ_MAX) ? ACQ_MAX : state.acq_windows + 1'b1;
+  assign var_room = (VAR_W + 1)'(thresholds.unlock_var) - (VAR_W + 1)'(state.var_sum);
+  assign flag_sum_new = state.flag_sum + FLAG_SUM_W'(state.pend_flags[0])
+                        + FLAG_SUM_W'(state.pend_flags[1]);
+
+  always_comb begin
+    carried.pend_err    = state.pend_err;
+    carried.pend_flags  = state.pend_flags;
+    carried.pend_mu     = state.pend_mu;
+    carried.pend_leak   = state.pend_leak;
+    carried.locked      = state.locked;
+    carried.tracking    = state.tracking;
+    carried.win_count   = state.win_count;
+    carried.var_sum     = state.var_sum;
+    carried.prev_pwr256 = state.prev_pwr256;
+    carried.lock_run    = state.lock_run;
+    carried.bad_run     = state.bad_run;
+    carried.acq_windows = state.acq_windows;
+  end
+
+  always_ff @(posedge clk) begin
+    window_short_1_q  <= &state.win_count[SHORT_WINDOW_W-1:0];
+    window_long_1_q   <= &state.win_count;
+    pi_mode_1_q       <= pi_mode;
+    seed_allowed_1_q  <= auto_mode && !pi_mode;
+    fold_1_q          <= fold_positive || fold_negative;
+    fix_base_1_q      <= fix_base;
+    phi_square_1_q    <= phi_signed * phi_signed;
+    eps_sum_1_q       <= eps_sum_new;
+    eps_sq_sum_1_q    <= state.eps_sq_sum;
+    pwr64_1_q         <= state.pwr64 + PWR64_W'(error_power);
+    pwr256_1_q        <= state.pwr256 + PWR256_W'(error_power);
+    sat_sum_1_q       <= sat_sum_new;
+    flag_sum_1_q      <= flag_sum_new;
+    acq_windows_1_q   <= acq_windows_new;
+    plateau_limit_1_q <= state.prev_pwr256 - prev_pwr256_shifted;
+    var_room_1_q      <= var_room;
+    state_1_q         <= carried;
+  end
+
+  // ==========================================================================
+  // Cycle 1: window variance terms and compares
+  // ==========================================================================
+  // The variance compares are moved ahead of the mean square: A - B <= LOCK_VAR
+  // is tested as ((S - 64 LOCK_VAR) >> 6) - B <= 0, where A = S >> 6, and the
+  // unlock compare the same way against UNLOCK_VAR - var_sum.
+  logic signed [                 MEAN_W-1:0] mean;
+  logic signed [FIX_BASE_W+SQUARE_SHIFT-1:0] square_fix;
+  margin_t                                   eps_sq_sum_term;
+  margin_t                                   square_term;
+  margin_t                                   fix_term;
+  margin_t                                   eps_sq_sum_wide;
+  margin_t                                   lock_margin;
+  margin_t                                   unlock_margin;
+
+  assign mean = eps_sum_1_q[EPS_SUM_W-1:MEAN_SHIFT];
+  assign square_fix = fold_1_q ? (FIX_BASE_W + SQUARE_SHIFT)'(fix_base_1_q) <<< SQUARE_SHIFT : '0;
+  assign eps_sq_sum_term = MARGIN_W'(eps_sq_sum_1_q);
+  assign square_term = MARGIN_W'(phi_square_1_q >>> SQUARE_SHIFT);
+  assign fix_term = MARGIN_W'(square_fix);
+
+  // Each sum is written out in full so that it maps to one carry-save tree
+  assign eps_sq_sum_wide = eps_sq_sum_term + square_term + fix_term;
+  assign lock_margin = eps_sq_sum_term + square_term + fix_term
+                       - (MARGIN_W'(thresholds.lock_var) <<< VARIANCE_SHIFT);
+  assign unlock_margin = eps_sq_sum_term + square_term + fix_term
+                         - (MARGIN_W'(var_room_1_q) <<< VARIANCE_SHIFT);
+
+  logic                         window_short_2_q;
+  logic                         window_long_2_q;
+  logic                         pi_mode_2_q;
+  logic                         seed_allowed_2_q;
+  logic signed [  SQUARE_W-1:0] mean_square_2_q;
+  logic        [  EPS_SQ_W-1:0] eps_sq_sum_2_q;
+  margin_t                      lock_margin_2_q;
+  margin_t                      unlock_margin_2_q;
+  logic                         var_room_negative_2_q;
+  logic                         good_power_2_q;
+  logic                         bad_power_2_q;
+  logic                         plateau_2_q;
+  logic                         sat_bad_2_q;
+  logic                         acq_timeout_2_q;
+  logic signed [ EPS_SUM_W-1:0] eps_sum_2_q;
+  logic        [   PWR64_W-1:0] pwr64_2_q;
+  logic        [  PWR256_W-1:0] pwr256_2_q;
+  logic        [ SAT_SUM_W-1:0] sat_sum_2_q;
+  logic        [FLAG_SUM_W-1:0] flag_sum_2_q;
+  logic        [     ACQ_W-1:0] acq_windows_2_q;
+  carried_t                     state_2_q;
+
+  always_ff @(posedge clk) begin
+    window_short_2_q      <= window_short_1_q;
+    window_long_2_q       <= window_long_1_q;
+    pi_mode_2_q           <= pi_mode_1_q;
+    seed_allowed_2_q      <= seed_allowed_1_q;
+    mean_square_2_q       <= mean * mean;
+    eps_sq_sum_2_q        <= eps_sq_sum_wide[EPS_SQ_W-1:0];
+    lock_margin_2_q       <= lock_margin;
+    unlock_margin_2_q     <= unlock_margin;
+    var_room_negative_2_q <= var_room_1_q[VAR_W];
+    good_power_2_q        <= pwr64_1_q <= thresholds.lock_pwr;
+    bad_power_2_q         <= pwr256_1_q > thresholds.unlock_pwr;
+    plateau_2_q           <= pwr256_1_q >= plateau_limit_1_q;
+    sat_bad_2_q           <= sat_sum_1_q > thresholds.sat_limit;
+    acq_timeout_2_q       <= acq_windows_1_q >= thresholds.acq_timeout;
+    eps_sum_2_q           <= eps_sum_1_q;
+    pwr64_2_q             <= pwr64_1_q;
+    pwr256_2_q            <= pwr256_1_q;
+    sat_sum_2_q           <= sat_sum_1_q;
+    flag_sum_2_q          <= flag_sum_1_q;
+    acq_windows_2_q       <= acq_windows_1_q;
+    state_2_q             <= state_1_q;
+  end
+
+  // The sum of squares never exceeds its field, so the wide copy is exact
+  logic sum_unused;
+  assign sum_unused = ^eps_sq_sum_wide[MARGIN_W-1:EPS_SQ_W];
+
+  // ==========================================================================
+  // Cycle 2: window variance and lock rules
+  // ==========================================================================
+  margin_t             mean_term;
+  margin_t             variance_difference;
+  margin_t             lock_excess;
+  margin_t             unlock_excess;
+  logic    [VAR_W-1:0] var64;
+  logic                good_variance;
+  logic                bad_variance;
+  logic                good;
+  logic                bad;
+  logic                lock_now;
+  logic    [RUN_W-1:0] lock_run;
+  logic    [RUN_W-1:0] bad_run;
+  logic                seed_integ;
+
+  assign mean_term = MARGIN_W'(mean_square_2_q >>> SQUARE_SHIFT);
+  assign variance_difference = (MARGIN_W'(eps_sq_sum_2_q) >>> VARIANCE_SHIFT) - mean_term;
+  assign var64 = variance_difference[MARGIN_W-1] ? '0 : variance_difference[VAR_W-1:0];
+  assign lock_excess = (lock_margin_2_q >>> VARIANCE_SHIFT) - mean_term;
+  assign unlock_excess = (unlock_margin_2_q >>> VARIANCE_SHIFT) - mean_term;
+  assign good_variance = lock_excess <= 0;
+  assign bad_variance = variance_difference[MARGIN_W-1] ? var_room_negative_2_q : unlock_excess > 0;
+
+  assign good = pi_mode_2_q ? good_power_2_q : good_variance;
+  assign bad = state_2_q.locked ? (pi_mode_2_q ? bad_power_2_q : bad_variance) : plateau_2_q;
+
+  // Run counters, saturating at two
+  logic [RUN_W-1:0] lock_run_step;
+  logic [RUN_W-1:0] bad_run_step;
+  logic             timed_out;
+  logic             clear_runs;
+  logic [RUN_W-1:0] lock_run_final;
+  logic [RUN_W-1:0] bad_run_final;
+  logic [ACQ_W-1:0] acq_windows;
+  logic [VAR_W-1:0] var_sum;
+
+  assign lock_run_step = (state_2_q.lock_run >= RUN_FULL) ? RUN_FULL : state_2_q.lock_run + 1'b1;
+  assign bad_run_step = (state_2_q.bad_run >= RUN_FULL) ? RUN_FULL : state_2_q.bad_run + 1'b1;
+
+  assign lock_run = !(window_short_2_q && !state_2_q.locked) ? state_2_q.lock_run
+                  : good ? lock_run_step : '0;
+  assign lock_now = window_short_2_q && !state_2_q.locked && (lock_run == RUN_FULL);
+
+  assign bad_run = !window_long_2_q ? state_2_q.bad_run : bad ? bad_run_step : '0;
+  assign timed_out = !state_2_q.locked && acq_timeout_2_q;
+  assign declare = window_long_2_q && ((bad_run == RUN_FULL) || sat_bad_2_q || timed_out);
+
+  // A declaration wins over a lock on the same symbol
+  assign clear_runs = declare || lock_now;
+  assign seed_integ = !declare && lock_now && seed_allowed_2_q;
+  assign lock_run_final = clear_runs ? '0 : lock_run;
+  assign bad_run_final = clear_runs ? '0 : bad_run;
+  assign acq_windows = clear_runs ? '0
+                     : (window_long_2_q && !state_2_q.locked) ? acq_windows_2_q
+                     : state_2_q.acq_windows;
+  assign var_sum = window_long_2_q ? '0
+                 : window_short_2_q ? state_2_q.var_sum + var64
+                 : state_2_q.var_sum;
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  always_comb begin
+    next_state             = '0;
+    next_state.theta       = loop_theta;
+    next_state.integ       = seed_integ ? PHASE_W'(eps_sum_2_q) <<< SEED_SHIFT : loop_integ;
+    next_state.pend_err    = state_2_q.pend_err;
+    next_state.pend_flags  = state_2_q.pend_flags;
+    next_state.pend_mu     = state_2_q.pend_mu;
+    next_state.pend_leak   = state_2_q.pend_leak;
+    next_state.locked      = !declare && (lock_now || state_2_q.locked);
+    next_state.tracking    = seed_integ || state_2_q.tracking;
+    next_state.win_count   = state_2_q.win_count + 1'b1;
+    next_state.eps_sum     = window_short_2_q ? '0 : eps_sum_2_q;
+    next_state.eps_sq_sum  = window_short_2_q ? '0 : eps_sq_sum_2_q;
+    next_state.var_sum     = var_sum;
+    next_state.pwr64       = window_short_2_q ? '0 : pwr64_2_q;
+    next_state.pwr256      = window_long_2_q ? '0 : pwr256_2_q;
+    next_state.prev_pwr256 = window_long_2_q ? pwr256_2_q : state_2_q.prev_pwr256;
+    next_state.sat_sum     = window_long_2_q ? '0 : sat_sum_2_q;
+    next_state.flag_sum    = window_long_2_q ? '0 : flag_sum_2_q;
+    next_state.lock_run    = lock_run_final;
+    next_state.bad_run     = bad_run_final;
+    next_state.acq_windows = acq_windows;
+  end
+
+  assign window_end   = window_long_2_q;
+  assign window_pwr   = window_long_2_q ? pwr256_2_q : '0;
+  assign window_flags = window_long_2_q ? flag_sum_2_q : '0;
+
+  logic thresholds_unused;
+  assign thresholds_unused = ^{thresholds.agc_target, thresholds.block_timeout};
+
+endmodule
