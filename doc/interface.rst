@@ -353,7 +353,7 @@ sets ``IRQ_STATUS`` bit 5.
    * - 0x04
      - ``CFG1``
      - RW, shadow
-     - 0x0600100E
+     - 0x0700100E
      - 4:0 ``mu_acq``, 12:8 ``mu_trk``, 19:16 ``leak``, 29:24 ``ref_tap``
    * - 0x08
      - ``CFG2``
@@ -446,6 +446,9 @@ reads 1.
 ``qam`` codes 0 to 4 select 16-, 32-, 64-, 128- and 256-QAM. Codes 5 to 7 are
 reserved and slice as 16-QAM. ``loop_mode`` 0, 1 and 2 select acquisition,
 tracking and automatic, and the reserved code 3 runs as acquisition.
+``ref_tap`` selects the tap that holds the initial spike. It is odd by default
+because odd delay-line positions hold the on-time samples. Values 48 to 63 are
+reserved.
 
 ``CFG0`` to ``CFG2`` are shadow registers. Writing them changes nothing that the
 channel uses. A ``COMMIT`` bit set for an enabled channel requests that the
@@ -457,7 +460,10 @@ the active set, the scheduler's rate and the symbol's configuration switch
 together, and ``PENDING`` clears. A commit is refused, with ``ADMIT_ERR`` bit
 ``c`` and ``IRQ_STATUS`` bit 1, when admission fails or a commit is already
 pending. A refused commit changes nothing else. A commit for a disabled channel
-has no effect.
+has no effect. A write that commits or enables several channels at once is
+accepted or refused as a whole. Its admission sum replaces every requested
+channel's rate, its partitions must not overlap each other, and every check
+uses the state before the write.
 
 4.3 Enable, Reset and Reacquire
 -------------------------------
