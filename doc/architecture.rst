@@ -24,7 +24,7 @@ channel's symbols and sends them to the sink. Control holds the registers.
                            Gardner, NCO               v
                                       Scheduler --> Context manager <------+
                                                     context RAM, state,    | rows, state
-                                                    ping-pong buffer       |
+                                                    row prefetch           |
                                                           |                |
                                                           v                |
                                      Equalizer engine --> Carrier and slicer --> Egress --> m_axis
@@ -48,7 +48,7 @@ channel's symbols and sends them to the sink. Control holds the registers.
      - slot phase, rate credits, in-flight flags, round-robin pointer
    * - Context manager
      - ``sal_context``
-     - 48 x 960 context RAM, state array, ping-pong buffer
+     - 48 x 960 context RAM, state array, row prefetch stages
    * - Equalizer engine
      - ``sal_equalizer``
      - nothing between slots
@@ -257,8 +257,16 @@ at most 53 cycles against the limit of 64.
 The context RAM holds three rows per channel (row ``r`` of channel ``c`` at
 address ``3c + r``), each with taps ``16r`` to ``16r + 15`` and delay samples
 ``16r`` to ``16r + 15``. The state array holds ``chan_state_t`` per channel in
-flops. At a pick the context manager reads the rows into the idle half of the
-ping-pong buffer, reads the state entry and pops the two new T/2 samples. When
+flops. At a pick the context manager reads the rows, reads the state entry and
+pops the two new T/2 samples.
+
+The plan held the prefetched context in a ping-pong buffer of two full
+contexts. The engine reads each row in exactly one cycle of its slot, and the
+next slot's copy of the same row is read three cycles later, so a full second
+half is never occupied. Each row instead passes two 960-bit register stages,
+the RAM output register and the stage that substitutes the initial values.
+The prefetch of slot ``n + 1`` still overlaps slot ``n`` as planned, with about
+a third of the flops of two halves. When
 the pick applies an initialization it substitutes the initial taps, state and,
 for a full initialization, a zero delay line, as the algorithm defines. At
 retire it writes the returned state, unless the symbol is stale.
@@ -307,5 +315,5 @@ interface specification.
      - 48 x 960
      - 15 x ``fakeregfile_64x64``
 
-Both sit behind ``sal_ram_1r1w``. The state array, ping-pong buffer, front-end
-state, T/2 FIFOs and queues are flops.
+Both sit behind ``sal_ram_1r1w``. The state array, row prefetch stages,
+front-end state, T/2 FIFOs and queues are flops.
