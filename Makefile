@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile: lint, elaboration, simulation tests and formatting
+# Makefile: lint, elaboration, tests, synthesis and formatting
 # ============================================================================
 
 BUILD_DIR ?= build
@@ -18,7 +18,7 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # Expands a list of sources, passing .f file lists with -f
 file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
-.PHONY: all lint elab test format format-check clean FORCE
+.PHONY: all lint elab test synth format format-check clean FORCE
 
 all: lint test elab
 
@@ -106,6 +106,97 @@ sal_ram_context_asap7_FILES := rtl/common/common.f $(ASAP7_F) dv/unit/common/tb_
 sal_ram_context_asap7_ARGS  := +seed=1
 sal_ram_context_asap7_FLAGS := -DSAL_ASAP7 -GDEPTH=48 -GWIDTH=960 -GMASK_WIDTH=1
 
+TESTS += sal_frontend
+sal_frontend_TOP   := tb_sal_frontend
+sal_frontend_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
+  rtl/sal_t2_fifo.sv rtl/sal_fe_pass.sv rtl/sal_frontend.sv \
+  dv/model/sal_model_pkg.sv dv/unit/frontend/tb_sal_frontend.sv
+sal_frontend_FLAGS := +incdir+dv/model
+sal_frontend_ARGS  := +seed=1
+
+TESTS += sal_engine
+sal_engine_TOP   := tb_sal_engine
+sal_engine_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
+  rtl/sal_eq_filter_lane.sv rtl/sal_eq_update_lane.sv rtl/sal_equalizer.sv \
+  rtl/sal_phasor.sv rtl/sal_slicer.sv rtl/sal_detector.sv rtl/sal_stop_and_go.sv \
+  rtl/sal_phase_loop.sv rtl/sal_lock_detector.sv rtl/sal_carrier.sv \
+  dv/model/sal_model_pkg.sv dv/unit/engine/tb_sal_engine.sv
+sal_engine_FLAGS := +incdir+dv/model
+sal_engine_ARGS  := +seed=1
+
+# The model against its Python twin on random vectors
+TESTS += model_check
+$(BUILD_DIR)/model_check/status: FORCE
+	@mkdir -p $(@D)
+	@echo FAIL > $@
+	@echo "[test] model_check"
+	@if dv/model/check_model.sh $(@D) 1 > $(@D)/run.log 2>&1; then echo PASS > $@; \
+	else tail -n 20 $(@D)/run.log; fi
+	@echo "[test] model_check: $$(cat $@)"
+
+TESTS += sal_scheduler
+sal_scheduler_TOP   := tb_sal_scheduler
+sal_scheduler_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
+  rtl/sal_scheduler.sv dv/unit/scheduler/tb_sal_scheduler.sv
+sal_scheduler_ARGS  := +seed=1
+
+# Top-level tests. Stimulus is generated into the build folder from the case
+# files. The three tests share the binary built for top_smoke, and top_solo
+# runs every channel of mix16 alone and compares its output with mix16's.
+TOP_TB_FILES  := $(RTL_F) dv/model/sal_model.vlt dv/model/sal_model_pkg.sv \
+  dv/top/sal_tb_pkg.sv dv/top/tb_sal_demod.sv
+TOP_TB_SIM     = $(BUILD_DIR)/top_smoke/obj/sim
+SOLO_CHANNELS := 00 01 02 03 04 05 06 07 08 09 10 11 12 13 14 15
+
+$(BUILD_DIR)/stim/%/done: dv/tests/cases/%.json dv/scripts/sal_stimulus.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/sal_stimulus.py --case $< --out $(@D) > $(@D)/generate.log
+	@touch $@
+
+# Runs the shared binary with plusargs $(1), logging to $(2)
+top_run = $(TOP_TB_SIM) $(SIM_FLAGS) $(1) > $(2) 2>&1 \
+  && [ "$$(grep -v '^- ' $(2) | tail -n 1)" = PASS ]
+
+TESTS += top_smoke
+top_smoke_TOP   := tb_sal_demod
+top_smoke_FILES := $(TOP_TB_FILES)
+top_smoke_FLAGS := +incdir+dv/model
+top_smoke_ARGS  := +test=smoke +seed=1 +stim=$(BUILD_DIR)/stim/smoke
+$(BUILD_DIR)/top_smoke/status: $(BUILD_DIR)/stim/smoke/done
+
+TESTS += top_mix16
+top_mix16_ARGS := +test=mix16 +seed=2 +stim=$(BUILD_DIR)/stim/mix16 +out=$(BUILD_DIR)/top_mix16
+$(BUILD_DIR)/top_mix16/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
+	@mkdir -p $(@D)
+	@echo FAIL > $@
+	@echo "[test] top_mix16"
+	@if $(call top_run,$(top_mix16_ARGS),$(@D)/run.log); then \
+	  echo PASS > $@; \
+	else \
+	  tail -n 20 $(@D)/run.log; \
+	fi
+	@echo "[test] top_mix16: $$(cat $@)"
+
+TESTS += top_solo
+top_solo_ARGS := +test=solo +seed=3 +stim=$(BUILD_DIR)/stim/mix16 +out=$(BUILD_DIR)/top_solo
+$(BUILD_DIR)/top_solo/status: $(BUILD_DIR)/top_mix16/status FORCE
+	@mkdir -p $(@D)
+	@echo FAIL > $@
+	@echo "[test] top_solo"
+	@failed=0; \
+	for channel in $(SOLO_CHANNELS); do \
+	  if ! $(call top_run,$(top_solo_ARGS) +solo=$$channel,$(@D)/run_ch$$channel.log); then \
+	    echo "top_solo: channel $$channel failed"; \
+	    tail -n 20 $(@D)/run_ch$$channel.log; \
+	    failed=1; \
+	  elif ! cmp $(BUILD_DIR)/top_mix16/out_mix16_ch$$channel.txt \
+	      $(@D)/out_solo_ch$$channel.txt; then \
+	    failed=1; \
+	  fi; \
+	done; \
+	if [ $$failed -eq 0 ]; then echo PASS > $@; fi
+	@echo "[test] top_solo: $$(cat $@)"
+
 # Random initial state in every test
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
@@ -150,6 +241,19 @@ $(BUILD_DIR)/%/status: FORCE
 	echo "[test] $*: $$(cat $@)"
 
 FORCE:
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+# The flow in FLOW_HOME builds into $(BUILD_DIR)/syn, then syn/report.tcl
+# times the netlist at the slow corner.
+SYN_CORES ?= 2
+SYN_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(abspath $(BUILD_DIR))/syn NUM_CORES=$(SYN_CORES)
+
+synth:
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=1_3_report
 
 # ============================================================================
 # Formatting

@@ -433,8 +433,9 @@ sets ``PART_ERR`` bit ``c`` and ``IRQ_STATUS`` bit 2. A write to ``FRONT``
 while the channel is enabled is refused with ``pslverr`` and sets
 ``IRQ_STATUS`` bit 5. The channel's symbol counters are read at
 ``0x500 + 8 * c`` (``SYMBOLS``, RO, the number of picks since the last enable
-or reset) and ``0x504 + 8 * c`` (``APPLIED``, RO, the value of ``SYMBOLS`` at
-the last pick that applied a commit or an initialization).
+or reset) and ``0x504 + 8 * c`` (``APPLIED``, RO, the value ``SYMBOLS`` held just before
+the last pick that applied a commit or an initialization, which is that
+symbol's index counted from zero). Both are 32 bits wide and wrap.
 
 Counters saturate at 65535. A write to a counter clears it. An event in the
 completion cycle of that write is counted after the clear, so the counter then

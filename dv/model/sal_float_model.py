@@ -1,0 +1,626 @@
+#!/usr/bin/env python3
+# ============================================================================
+# sal_float_model.py: floating-point model of the channel algorithm
+# ============================================================================
+"""Floating-point model of the Salerno-DEMOD per-channel algorithm.
+
+Usage:
+    sal_float_model.py --stim DIR [--channel N] [register overrides]
+
+Every step of the bit-exact algorithm is kept with its structure, gains and
+register fields, but computed on real numbers. Values stay in the integer
+units of the algorithm (AGC output, equalizer output, 16-bit binary angles
+for the detector), so the lock detector compares its statistics with the
+same threshold numbers as the registers. Rounding is dropped; clamps that
+change behaviour (AGC output, tap range, error and output width) are kept.
+
+The model reads chNN_samples.hex and chNN_symbols.txt as written by
+sal_stimulus.py, runs one channel, and reports the lock symbol, the
+declarations and the symbol error rate after lock.
+"""
+
+import argparse
+import dataclasses
+import json
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+# ============================================================================
+# Constants
+# ============================================================================
+TWO_PI       = 2.0 * math.pi
+ANGLE16      = 65536.0
+NUM_TAPS     = 48
+TAP_UNITY    = 65536.0
+TAP_LIMIT    = 131072.0 / TAP_UNITY
+Z_SCALE      = TAP_UNITY / 4096.0
+T2_MAX       = 2047.0
+Z_MAX        = 32767.0
+ERR_MAX      = 32767.0
+AGC_UNITY    = 16384.0
+PWR256_RESET = float(2 ** 30 - 1)
+
+LOOP_ACQ  = 0
+LOOP_TRK  = 1
+LOOP_AUTO = 2
+
+# code: (levels per axis, grid unit, beta, first missing level, fold level)
+CONSTELLATIONS = {
+    0: (4, 2862.0, 7155.0, None, None),
+    1: (6, 2024.0, 8096.0, 5, 3),
+    2: (8, 1397.0, 7334.0, None, None),
+    3: (12, 1000.0, 7455.0, 9, 7),
+    4: (16, 694.0, 7374.0, None, None),
+}
+QAM_CODE = {16: 0, 32: 1, 64: 2, 128: 3, 256: 4}
+
+
+# ============================================================================
+# Registers
+# ============================================================================
+@dataclasses.dataclass
+class Config:
+    qam:           int = 1
+    loop_mode:     int = LOOP_AUTO
+    auto_reacq:    int = 1
+    mu_acq:        int = 14
+    mu_trk:        int = 16
+    leak:          int = 0
+    ref_tap:       int = 6
+    loop_kp:       int = 2
+    loop_ki:       int = 8
+    agc_shift:     int = 14
+    tr_kp:         int = 8
+    tr_ki:         int = 16
+    agc_target:    float = 320000.0
+    lock_var:      float = 2048.0
+    unlock_var:    float = 32768.0
+    lock_pwr:      float = 65536.0
+    unlock_pwr:    float = 1048576.0
+    plateau_shift: int = 4
+    sat_limit:     int = 64
+    acq_timeout:   int = 32
+
+    @classmethod
+    def from_registers(cls, cfg0=0x01210000, cfg1=0x0600100E, cfg2=0x00000802,
+                       front=0x0010080E, agc_target=320000, lock_var=2048,
+                       unlock_var=32768, lock_pwr=65536, unlock_pwr=1048576,
+                       lock_misc=0x2004, sat_limit=64):
+        return cls(qam=(cfg0 >> 16) & 7, loop_mode=(cfg0 >> 20) & 3,
+                   auto_reacq=(cfg0 >> 24) & 1,
+                   mu_acq=cfg1 & 31, mu_trk=(cfg1 >> 8) & 31,
+                   leak=(cfg1 >> 16) & 15, ref_tap=(cfg1 >> 24) & 63,
+                   loop_kp=cfg2 & 15, loop_ki=(cfg2 >> 8) & 31,
+                   agc_shift=front & 31, tr_kp=(front >> 8) & 31,
+                   tr_ki=(front >> 16) & 31,
+                   agc_target=float(agc_target), lock_var=float(lock_var),
+                   unlock_var=float(unlock_var), lock_pwr=float(lock_pwr),
+                   unlock_pwr=float(unlock_pwr), plateau_shift=lock_misc & 15,
+                   sat_limit=sat_limit, acq_timeout=(lock_misc >> 8) & 255)
+
+    def registers(self):
+        return {
+            "CFG0":       (self.qam << 16) | (self.loop_mode << 20) | (self.auto_reacq << 24),
+            "CFG1":       self.mu_acq | (self.mu_trk << 8) | (self.leak << 16) | (self.ref_tap << 24),
+            "CFG2":       self.loop_kp | (self.loop_ki << 8),
+            "FRONT":      self.agc_shift | (self.tr_kp << 8) | (self.tr_ki << 16),
+            "AGC_TARGET": int(self.agc_target),
+            "LOCK_VAR":   int(self.lock_var),
+            "UNLOCK_VAR": int(self.unlock_var),
+            "LOCK_PWR":   int(self.lock_pwr),
+            "UNLOCK_PWR": int(self.unlock_pwr),
+            "LOCK_MISC":  self.plateau_shift | (self.acq_timeout << 8),
+            "SAT_LIMIT":  self.sat_limit,
+        }
+
+
+# ============================================================================
+# Stimulus files
+# ============================================================================
+def read_samples(path):
+    words = [int(line, 16) for line in pathlib.Path(path).read_text().split("\n")
+             if line and not line.startswith("#")]
+    words = np.array(words, dtype=np.int64)
+    sample_i = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+    sample_q = (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+    return sample_i.astype(float) + 1j * sample_q.astype(float)
+
+
+def read_symbols(path):
+    rows = [line.split() for line in pathlib.Path(path).read_text().split("\n")
+            if line and not line.startswith("#")]
+    return np.array(rows, dtype=np.int64).reshape(-1, 2)
+
+
+def clip_complex(value, limit):
+    return complex(min(max(value.real, -limit - 1), limit),
+                   min(max(value.imag, -limit - 1), limit))
+
+
+# ============================================================================
+# Front end
+# ============================================================================
+def agc_step(x, gain, cfg):
+    """Apply the gain, then move it towards the power target."""
+    a = clip_complex(x * gain, T2_MAX)
+    power = a.real * a.real + a.imag * a.imag
+    gain_next = gain + (cfg.agc_target - power) * 2.0 ** -cfg.agc_shift / AGC_UNITY
+    gain_next = min(max(gain_next, 1.0 / AGC_UNITY), (2 ** 18 - 1) / AGC_UNITY)
+    return a, gain_next
+
+
+def farrow(h3, h2, h1, h0, mu):
+    """Cubic Lagrange interpolant between h2 and h1 at fraction mu."""
+    t3 = -h3 + 3 * h2 - 3 * h1 + h0
+    t2 = 3 * h3 - 6 * h2 + 3 * h1
+    t1 = -2 * h3 - 3 * h2 + 6 * h1 - h0
+    y = (6 * h2 + mu * (t1 + mu * (t2 + mu * t3))) / 6.0
+    return clip_complex(y, T2_MAX)
+
+
+def gardner(mid, y, prev):
+    """Timing error, positive when the outputs are late."""
+    diff = y - prev
+    return mid.real * diff.real + mid.imag * diff.imag
+
+
+def timing_loop(e, integ, cfg):
+    """PI loop, in input samples (2^32 in the algorithm)."""
+    scaled = e * 2.0 ** -16
+    integ = min(max(integ + scaled * 2.0 ** -cfg.tr_ki, -0.5), 0.5)
+    step_adj = min(max(scaled * 2.0 ** -cfg.tr_kp + integ, -0.125), 0.125)
+    return integ, step_adj
+
+
+def nco_step(frac, step_adj):
+    """Advance by one input sample minus the correction."""
+    s = frac + 1.0 - step_adj
+    need = int(math.floor(s))
+    return s - need, need
+
+
+def front_end(samples, cfg, trace=None):
+    """Turn raw samples into T/2 samples; returns the T/2 array."""
+    gain = 1.0
+    hist = [0j, 0j, 0j, 0j]
+    frac = 0.0
+    need = 1
+    on_time = True
+    prev = 0j
+    mid = 0j
+    integ = 0.0
+    step_adj = 0.0
+    out = []
+
+    for x in samples.tolist():
+        a, gain = agc_step(x, gain, cfg)
+        hist = [a] + hist[:3]
+        need -= 1
+        while need == 0:
+            y = farrow(hist[3], hist[2], hist[1], hist[0], frac)
+            out.append(y)
+            if on_time:
+                e = gardner(mid, y, prev)
+                integ, step_adj = timing_loop(e, integ, cfg)
+                prev = y
+                if trace is not None:
+                    trace.append((len(out) - 1, e, integ, step_adj, gain))
+            else:
+                mid = y
+            on_time = not on_time
+            frac, need = nco_step(frac, step_adj)
+    return np.array(out, dtype=complex)
+
+
+# ============================================================================
+# Equalizer
+# ============================================================================
+def initial_taps(cfg):
+    taps = np.zeros(NUM_TAPS, dtype=complex)
+    taps[cfg.ref_tap] = 1.0
+    return taps
+
+
+def tap_update(taps, delay, g, mu, leak):
+    """w = w - 2^-mu g conj(x), with leakage; returns the clamp count."""
+    taps = taps - taps * 2.0 ** -leak if leak else taps.copy()
+    taps -= (2.0 ** -mu / TAP_UNITY) * g * np.conj(delay)
+    over_i = (taps.real > TAP_LIMIT) | (taps.real < -TAP_LIMIT)
+    over_q = (taps.imag > TAP_LIMIT) | (taps.imag < -TAP_LIMIT)
+    sat = int(np.count_nonzero(over_i) + np.count_nonzero(over_q))
+    if sat:
+        taps = (np.clip(taps.real, -TAP_LIMIT, TAP_LIMIT) +
+                1j * np.clip(taps.imag, -TAP_LIMIT, TAP_LIMIT))
+    return taps, sat
+
+
+def shift_in(delay, n0, n1):
+    delay = np.roll(delay, 2)
+    delay[0] = n1
+    delay[1] = n0
+    return delay
+
+
+def fir(taps, delay):
+    return clip_complex(complex(np.dot(taps, delay)) * Z_SCALE, Z_MAX)
+
+
+# ============================================================================
+# Carrier recovery and slicer
+# ============================================================================
+def phasor(theta):
+    return complex(math.cos(theta), math.sin(theta))
+
+
+def derotate(z, rot):
+    return clip_complex(z * rot.conjugate(), Z_MAX)
+
+
+def slice_axis(value, levels, grid):
+    n = int(math.floor(value / (2 * grid))) + levels // 2
+    return min(max(n, 0), levels - 1)
+
+
+def slicer(zd, qam):
+    """Level indices after the cross fold, the decision and beta."""
+    levels, grid, beta, corner, fold = CONSTELLATIONS[qam]
+    n_i = slice_axis(zd.real, levels, grid)
+    n_q = slice_axis(zd.imag, levels, grid)
+    v_i = 2 * n_i - levels + 1
+    v_q = 2 * n_q - levels + 1
+    if corner is not None and abs(v_i) >= corner and abs(v_q) >= corner:
+        if abs(zd.real) >= abs(zd.imag):
+            v_q = fold if v_q > 0 else -fold
+        else:
+            v_i = fold if v_i > 0 else -fold
+        n_i = (v_i + levels - 1) // 2
+        n_q = (v_q + levels - 1) // 2
+    decision = complex(v_i * grid, v_q * grid)
+    beta_vec = complex(-beta if zd.real < 0 else beta, -beta if zd.imag < 0 else beta)
+    return n_i, n_q, decision, beta_vec
+
+
+def stop_and_go(z, decision, beta_vec, rot):
+    """Gated error and flags in the equalizer output frame."""
+    ed = z - decision * rot
+    es = z - beta_vec * rot
+    e = clip_complex(ed, ERR_MAX)
+    flag_i = (ed.real < 0) == (es.real < 0)
+    flag_q = (ed.imag < 0) == (es.imag < 0)
+    g = complex(e.real if flag_i else 0.0, e.imag if flag_q else 0.0)
+    return g, e, flag_i, flag_q
+
+
+def arcsine_detector(zd, decision):
+    """Arcsine of the unit vector of Zd conj(D), as a 16-bit angle."""
+    u = zd * decision.conjugate()
+    magnitude = abs(u)
+    if magnitude == 0.0:
+        return 0.0
+    return math.asin(max(min(u.imag / magnitude, 1.0), -1.0)) * ANGLE16 / TWO_PI
+
+
+def phase_loop(theta, integ, eps, pi_mode, cfg):
+    """Gain-one or PI phase loop; angles in radians."""
+    eps_rad = eps * TWO_PI / ANGLE16
+    if not pi_mode:
+        return theta + eps_rad, integ
+    integ = integ + eps_rad * 2.0 ** -cfg.loop_ki
+    return theta + eps_rad * 2.0 ** -cfg.loop_kp + integ, integ
+
+
+# ============================================================================
+# Lock detector
+# ============================================================================
+@dataclasses.dataclass
+class LockState:
+    locked:      bool = False
+    tracking:    bool = False
+    win_count:   int = 0
+    eps_sum:     float = 0.0
+    eps_sq_sum:  float = 0.0
+    var_sum:     float = 0.0
+    pwr64:       float = 0.0
+    pwr256:      float = 0.0
+    prev_pwr256: float = PWR256_RESET
+    sat_sum:     int = 0
+    flag_sum:    int = 0
+    lock_run:    int = 0
+    bad_run:     int = 0
+    acq_windows: int = 0
+    seed:        float = 0.0
+
+
+def lock_detector(st, eps, e, sat, flags, trk, cfg, report):
+    """Section 5 rules on real-valued statistics; returns (declare, lock_now)."""
+    q = (e.real * e.real + e.imag * e.imag) / 1024.0
+    st.eps_sum += eps
+    st.eps_sq_sum += eps * eps / 256.0
+    st.pwr64 += q
+    st.pwr256 += q
+    st.sat_sum = min(st.sat_sum + sat, 65535)
+    st.flag_sum += flags
+    declare = False
+    lock_now = False
+
+    if st.win_count % 64 == 63:
+        mean = st.eps_sum / 64.0
+        var64 = max(st.eps_sq_sum / 64.0 - mean * mean / 256.0, 0.0)
+        st.var_sum += var64
+        good = (st.pwr64 <= cfg.lock_pwr) if trk else (var64 <= cfg.lock_var)
+        if not st.locked:
+            st.lock_run = min(st.lock_run + 1, 2) if good else 0
+            lock_now = st.lock_run == 2
+        st.seed = mean * TWO_PI / ANGLE16
+        report.setdefault("var64", []).append(var64)
+        report.setdefault("pwr64", []).append(st.pwr64)
+        st.eps_sum = st.eps_sq_sum = st.pwr64 = 0.0
+
+    if st.win_count == 255:
+        if st.locked:
+            bad = (st.pwr256 > cfg.unlock_pwr) if trk else (st.var_sum > cfg.unlock_var)
+        else:
+            bad = st.pwr256 >= st.prev_pwr256 - math.floor(st.prev_pwr256 / 2 ** cfg.plateau_shift)
+            st.acq_windows = min(st.acq_windows + 1, 255)
+        st.bad_run = min(st.bad_run + 1, 2) if bad else 0
+        if st.bad_run == 2 or st.sat_sum > cfg.sat_limit:
+            declare = True
+        if not st.locked and st.acq_windows >= cfg.acq_timeout:
+            declare = True
+        report.setdefault("mer", []).append(st.pwr256)
+        report.setdefault("var_sum", []).append(st.var_sum)
+        report.setdefault("update_rate", []).append(st.flag_sum)
+        st.prev_pwr256 = st.pwr256
+        st.pwr256 = st.var_sum = 0.0
+        st.sat_sum = st.flag_sum = 0
+
+    st.win_count = (st.win_count + 1) % 256
+
+    if declare:
+        st.locked = False
+        st.lock_run = st.bad_run = st.acq_windows = 0
+    elif lock_now:
+        st.locked = True
+        st.lock_run = st.bad_run = st.acq_windows = 0
+    return declare, lock_now
+
+
+# ============================================================================
+# Channel
+# ============================================================================
+def run_channel(t2, cfg, inject=None):
+    """Run the engine over T/2 samples and return per-symbol traces.
+
+    inject maps a symbol index to a phase step in degrees added to theta
+    before that symbol; the key "after_lock" maps to (symbols, degrees),
+    counted from the first lock.
+    """
+    num_symbols = len(t2) // 2
+    taps = initial_taps(cfg)
+    delay = np.zeros(NUM_TAPS, dtype=complex)
+    theta = 0.0
+    integ = 0.0
+    pend_g = 0j
+    pend_flags = 0
+    pend_mu = cfg.mu_acq
+    st = LockState()
+    report = {}
+    hard = np.zeros((num_symbols, 2), dtype=np.int64)
+    lock = np.zeros(num_symbols, dtype=bool)
+    tracking = np.zeros(num_symbols, dtype=bool)
+    eps_trace = np.zeros(num_symbols)
+    err_trace = np.zeros(num_symbols)
+    integ_trace = np.zeros(num_symbols)
+    declares = []
+    locks = []
+    injected = []
+    reacq = False
+    inject = dict(inject or {})
+
+    for k in range(num_symbols):
+        # reacquire after a declaration
+        if reacq:
+            taps = initial_taps(cfg)
+            theta = integ = 0.0
+            pend_g = 0j
+            pend_flags = 0
+            st = LockState()
+            reacq = False
+
+        # fault injection relative to lock
+        if "after_lock" in inject and locks and k == locks[0] + inject["after_lock"][0]:
+            theta += math.radians(inject["after_lock"][1])
+            injected.append(k)
+        if k in inject:
+            theta += math.radians(inject[k])
+            injected.append(k)
+
+        # pending tap update
+        sat = 0
+        if pend_flags:
+            taps, sat = tap_update(taps, delay, pend_g, pend_mu, cfg.leak)
+
+        # filter
+        delay = shift_in(delay, t2[2 * k], t2[2 * k + 1])
+        z = fir(taps, delay)
+
+        # derotate, slice, stop-and-go
+        rot = phasor(theta)
+        zd = derotate(z, rot)
+        n_i, n_q, decision, beta_vec = slicer(zd, cfg.qam)
+        g, e, flag_i, flag_q = stop_and_go(z, decision, beta_vec, rot)
+        pend_g = g
+        pend_flags = int(flag_i) + int(flag_q)
+        pend_mu = cfg.mu_trk if st.locked else cfg.mu_acq
+
+        # phase loop
+        trk = cfg.loop_mode == LOOP_TRK or (cfg.loop_mode == LOOP_AUTO and st.tracking)
+        eps = arcsine_detector(zd, decision)
+        theta, integ = phase_loop(theta, integ, eps, trk, cfg)
+        theta = math.remainder(theta, TWO_PI)
+
+        # lock detector
+        declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, trk, cfg, report)
+        if declare:
+            declares.append(k)
+            if cfg.auto_reacq:
+                reacq = True
+        elif lock_now:
+            locks.append(k)
+            if cfg.loop_mode == LOOP_AUTO and not st.tracking:
+                st.tracking = True
+                integ = st.seed
+
+        hard[k] = (n_i, n_q)
+        lock[k] = st.locked
+        tracking[k] = st.tracking
+        eps_trace[k] = eps
+        err_trace[k] = abs(e) ** 2
+        integ_trace[k] = integ
+
+    return {"hard": hard, "lock": lock, "tracking": tracking, "eps": eps_trace,
+            "err": err_trace, "integ": integ_trace, "declares": declares, "locks": locks,
+            "injected": injected, "report": report, "taps": taps}
+
+
+# ============================================================================
+# Symbol error rate
+# ============================================================================
+def levels_to_complex(indices, qam):
+    levels = CONSTELLATIONS[qam][0]
+    values = 2 * indices - levels + 1
+    return values[:, 0] + 1j * values[:, 1]
+
+
+def align(out_sym, tx_sym, begin, max_lag=64):
+    """Lag d (output k is transmitted k - d) and quarter turns, by correlation."""
+    best = (-1.0, 0, 0j)
+    k = np.arange(begin, len(out_sym))
+    for lag in range(-max_lag, max_lag + 1):
+        src = k - lag
+        valid = (src >= 0) & (src < len(tx_sym))
+        corr = np.vdot(tx_sym[src[valid]], out_sym[k[valid]])
+        if abs(corr) > best[0]:
+            best = (abs(corr), lag, corr)
+    _, lag, corr = best
+    quarter = int(round(np.angle(corr) / (math.pi / 2))) % 4
+    return lag, quarter
+
+
+def symbol_error_rate(hard, tx_indices, qam, start, skip=0):
+    """SER from symbol start + skip to the end, rotation and lag resolved."""
+    out_sym = levels_to_complex(hard, qam)
+    tx_sym = levels_to_complex(tx_indices, qam)
+    begin = start + skip
+    if begin >= len(out_sym) - 128:
+        return None
+    lag, quarter = align(out_sym, tx_sym, begin)
+    derot = out_sym * (1j ** -quarter)
+    k = np.arange(begin, len(out_sym))
+    src = k - lag
+    valid = (src >= 0) & (src < len(tx_sym))
+    errors = np.count_nonzero(np.rint(derot[k[valid]]) != tx_sym[src[valid]])
+    return {"lag": lag, "quarter": quarter, "symbols": int(np.count_nonzero(valid)),
+            "errors": int(errors), "ser": errors / max(int(np.count_nonzero(valid)), 1)}
+
+
+def rolling_ser(hard, tx_indices, qam, lag, quarter, window=256):
+    """SER per window of output symbols for a fixed lag and rotation."""
+    out_sym = levels_to_complex(hard, qam) * (1j ** -quarter)
+    tx_sym = levels_to_complex(tx_indices, qam)
+    rates = []
+    for begin in range(0, len(out_sym) - window + 1, window):
+        k = np.arange(begin, begin + window)
+        src = k - lag
+        valid = (src >= 0) & (src < len(tx_sym))
+        wrong = np.rint(out_sym[k[valid]]) != tx_sym[src[valid]]
+        rates.append(float(np.mean(wrong)) if valid.any() else float("nan"))
+    return rates
+
+
+# ============================================================================
+# Main
+# ============================================================================
+def parse_overrides(text):
+    values = {}
+    for item in text or []:
+        key, value = item.split("=", 1)
+        values[key] = float(value) if "." in value else int(value, 0)
+    return values
+
+
+def run(stim, channel, cfg, inject=None, skip=256, verbose=False):
+    samples = read_samples(pathlib.Path(stim) / f"ch{channel:02d}_samples.hex")
+    tx = read_symbols(pathlib.Path(stim) / f"ch{channel:02d}_symbols.txt")
+    t2 = front_end(samples, cfg)
+    result = run_channel(t2, cfg, inject)
+    first_lock = result["locks"][0] if result["locks"] else None
+    # SER counted from the last lock that was not followed by a declaration
+    final_lock = None
+    for k in result["locks"]:
+        if not any(d > k for d in result["declares"]):
+            final_lock = k
+            break
+    ser = None
+    if final_lock is not None:
+        ser = symbol_error_rate(result["hard"], tx, cfg.qam, final_lock + 1, skip)
+    result.update({"first_lock": first_lock, "final_lock": final_lock, "ser": ser,
+                   "num_symbols": len(result["hard"]), "tx": tx})
+    return result
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Floating-point model of one channel.")
+    parser.add_argument("--stim", required=True, help="stimulus folder")
+    parser.add_argument("--channel", type=int, default=0)
+    parser.add_argument("--set", nargs="*", metavar="FIELD=VALUE",
+                        help="override a Config field, for example mu_acq=12")
+    parser.add_argument("--inject-after-lock", metavar="SYMBOLS:DEG",
+                        help="rotate theta by DEG that many symbols after the first lock")
+    parser.add_argument("--skip", type=int, default=256,
+                        help="symbols after lock left out of the SER")
+    parser.add_argument("--json", action="store_true", help="print the summary as JSON")
+    parser.add_argument("--windows", action="store_true", help="print the 256-symbol windows")
+    args = parser.parse_args(argv)
+
+    cfg = Config(**parse_overrides(args.set))
+    inject = None
+    if args.inject_after_lock:
+        after, degrees = args.inject_after_lock.split(":")
+        inject = {"after_lock": (int(after), float(degrees))}
+    result = run(args.stim, args.channel, cfg, inject, args.skip)
+
+    summary = {
+        "symbols": result["num_symbols"],
+        "first_lock": result["first_lock"],
+        "final_lock": result["final_lock"],
+        "locks": result["locks"],
+        "declares": result["declares"],
+        "injected": result["injected"],
+        "ser": result["ser"],
+        "registers": {key: hex(value) for key, value in cfg.registers().items()},
+    }
+    if args.json:
+        print(json.dumps(summary))
+    else:
+        for key, value in summary.items():
+            print(f"{key:12s} {value}")
+    if args.windows:
+        rep = result["report"]
+        ser = result["ser"]
+        rates = (rolling_ser(result["hard"], result["tx"], cfg.qam, ser["lag"], ser["quarter"])
+                 if ser else [])
+        for index, mer in enumerate(rep.get("mer", [])):
+            var = rep["var64"][4 * index:4 * index + 4]
+            rate = rates[index] if index < len(rates) else float("nan")
+            print(f"win {index:3d} sym {256 * index:6d} pwr256 {mer:12.0f} "
+                  f"var64 {' '.join(f'{v:8.0f}' for v in var)} "
+                  f"upd {rep['update_rate'][index]:4d} ser {rate:.4f}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

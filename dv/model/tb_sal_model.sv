@@ -1,0 +1,485 @@
+// ============================================================================
+// tb_sal_model.sv: model check against the Python reference vectors
+// ============================================================================
+
+module tb_sal_model;
+
+  import sal_pkg::*;
+  import sal_model_pkg::*;
+
+  localparam int unsigned MAX_ERRORS = 20;
+  localparam int unsigned FE_FIELDS = 11;
+  localparam int unsigned ENGINE_SCALARS = 41;
+  localparam int unsigned ENGINE_FIELDS = ENGINE_SCALARS + 4 * MODEL_TAPS;
+
+  localparam string FE_NAMES[FE_FIELDS] = '{
+      "count",
+      "y0.i",
+      "y0.q",
+      "y1.i",
+      "y1.q",
+      "gain",
+      "frac",
+      "need",
+      "on_time",
+      "integ",
+      "step_adj"
+  };
+  localparam int unsigned CHAIN_FIELDS = 8;
+  localparam string CHAIN_NAMES[CHAIN_FIELDS] = '{
+      "symbols",
+      "hard_i",
+      "hard_q",
+      "soft_i",
+      "soft_q",
+      "lock",
+      "flags",
+      "theta"
+  };
+  localparam string ENGINE_NAMES[ENGINE_SCALARS] = '{
+      "init",
+      "sat_count",
+      "z.i",
+      "z.q",
+      "theta_in",
+      "cos",
+      "sin",
+      "zd.i",
+      "zd.q",
+      "hard_i",
+      "hard_q",
+      "soft_i",
+      "soft_q",
+      "flags",
+      "eps",
+      "lock",
+      "declare",
+      "window_end",
+      "window_pwr",
+      "window_flags",
+      "theta",
+      "integ",
+      "pend_err.i",
+      "pend_err.q",
+      "pend_flags",
+      "pend_mu",
+      "pend_leak",
+      "locked",
+      "tracking",
+      "win_count",
+      "eps_sum",
+      "eps_sq_sum",
+      "var_sum",
+      "pwr64",
+      "pwr256",
+      "prev_pwr256",
+      "sat_sum",
+      "flag_sum",
+      "lock_run",
+      "bad_run",
+      "acq_windows"
+  };
+
+  localparam string COVER_NAMES[9] = '{
+      "declare",
+      "locked",
+      "saturation",
+      "flags clear",
+      "reacquire",
+      "theta wrap",
+      "auto tracking",
+      "trk mode",
+      "acq mode"
+  };
+
+  string       vectors;
+  int unsigned errors;
+
+  function automatic int open_file(input string name, input string mode);
+    int handle;
+    handle = $fopen({vectors, "/", name}, mode);
+    if (handle == 0) begin
+      $fatal(1, "FAIL: cannot open %s/%s", vectors, name);
+    end
+    return handle;
+  endfunction
+
+  function automatic void note_error(input string message);
+    errors++;
+    $display("MISMATCH %s", message);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "FAIL: %0d mismatches", errors);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Front end
+  // ==========================================================================
+  // Register reset values of the channel and global settings
+  function automatic chan_cfg_t reset_cfg();
+    chan_cfg_t value;
+    value = '0;
+    value.qam = QAM32;
+    value.loop_mode = LOOP_AUTO;
+    value.auto_reacq = 1'b1;
+    value.mu_acq = 5'd14;
+    value.mu_trk = 5'd16;
+    value.ref_tap = TAP_IDX_W'(6);
+    value.loop_kp = 4'd2;
+    value.loop_ki = 5'd8;
+    return value;
+  endfunction
+
+  function automatic global_cfg_t reset_global(input logic [AGC_TARGET_W-1:0] agc_target);
+    global_cfg_t value;
+    value = '0;
+    value.agc_target = agc_target;
+    value.lock_var = 24'd2048;
+    value.unlock_var = 26'd32768;
+    value.lock_pwr = 28'd65536;
+    value.unlock_pwr = 30'd1048576;
+    value.plateau_shift = 4'd4;
+    value.sat_limit = 16'd64;
+    value.acq_timeout = 8'd32;
+    return value;
+  endfunction
+
+  // The same raw samples go through a front-end model alone and through a
+  // whole channel model
+  task automatic check_front_end(output int unsigned samples, output int unsigned outputs,
+                                 output int unsigned chained);
+    int              stim;
+    int              golden;
+    int              golden_chain;
+    string           kind;
+    int              values       [           4];
+    longint          got          [   FE_FIELDS];
+    longint          want;
+    longint          chain_got    [CHAIN_FIELDS];
+    t2_t             produced     [           $];
+    sal_fe_model     fe;
+    sal_chan_model   channel;
+    chan_static_t    stat;
+    sal_eng_result_t results      [           $];
+    fe_state_t       state;
+
+    stim = open_file("fe_in.txt", "r");
+    golden = open_file("fe_exp.txt", "r");
+    golden_chain = open_file("chan_exp.txt", "r");
+    samples = 0;
+    outputs = 0;
+    chained = 0;
+    while ($fscanf(
+        stim, "%s", kind
+    ) == 1) begin
+      if (kind == "R") begin
+        void'($fscanf(stim, "%d %d %d %d", values[0], values[1], values[2], values[3]));
+        fe = new(values[0], values[1], values[2], values[3]);
+        stat = '0;
+        stat.agc_shift = 5'(values[1]);
+        stat.tr_kp = 5'(values[2]);
+        stat.tr_ki = 5'(values[3]);
+        channel = new(stat, reset_global(AGC_TARGET_W'(values[0])), reset_cfg());
+        continue;
+      end
+      if (kind != "X") begin
+        $fatal(1, "FAIL: fe_in.txt record %s", kind);
+      end
+      void'($fscanf(stim, "%d %d", values[0], values[1]));
+      produced.delete();
+      fe.push_sample(values[0], values[1], produced);
+      state  = fe.state();
+
+      got[0] = longint'(produced.size());
+      for (int k = 0; k < 2; k++) begin
+        got[1+2*k] = k < produced.size() ? sext(64'(produced[k].i), T2_W) : 0;
+        got[2+2*k] = k < produced.size() ? sext(64'(produced[k].q), T2_W) : 0;
+      end
+      got[5]  = zext(64'(state.gain), AGC_GAIN_W);
+      got[6]  = zext(64'(state.frac), NCO_W);
+      got[7]  = zext(64'(state.need), 2);
+      got[8]  = zext(64'(state.on_time), 1);
+      got[9]  = sext(64'(state.integ), TR_INTEG_W);
+      got[10] = sext(64'(state.step_adj), TR_INTEG_W);
+      if (state.hist[0].i != T2_W'(fe.hist_i[0]) || state.prev.q != T2_W'(fe.prev_q)
+          || state.mid.i != T2_W'(fe.mid_i) || state.hist[3].q != T2_W'(fe.hist_q[3])) begin
+        $fatal(1, "FAIL: packed front-end state disagrees with the model fields");
+      end
+      for (int f = 0; f < FE_FIELDS; f++) begin
+        if ($fscanf(golden, "%d", want) != 1) begin
+          $fatal(1, "FAIL: fe_exp.txt ends early at sample %0d", samples);
+        end
+        if (got[f] != want) begin
+          note_error(
+              $sformatf(
+              "front end sample %0d %s expected %0d got %0d", samples, FE_NAMES[f], want, got[f]));
+        end
+      end
+
+      results.delete();
+      channel.push_sample(values[0], values[1], results);
+      chain_got = '{default: 0};
+      chain_got[0] = longint'(results.size());
+      if (results.size() != 0) begin
+        chain_got[1] = zext(64'(results[$].symbol.hard_i), LEVEL_W);
+        chain_got[2] = zext(64'(results[$].symbol.hard_q), LEVEL_W);
+        chain_got[3] = sext(64'(results[$].symbol.soft_i), SOFT_W);
+        chain_got[4] = sext(64'(results[$].symbol.soft_q), SOFT_W);
+        chain_got[5] = zext(64'(results[$].symbol.lock), 1);
+        chain_got[6] = zext(64'(results[$].flags), 2);
+        chain_got[7] = zext(64'(results[$].theta_after), PHASE_W);
+      end
+      for (int f = 0; f < CHAIN_FIELDS; f++) begin
+        if ($fscanf(golden_chain, "%d", want) != 1) begin
+          $fatal(1, "FAIL: chan_exp.txt ends early at sample %0d", samples);
+        end
+        if (chain_got[f] != want) begin
+          note_error($sformatf(
+                     "channel sample %0d %s expected %0d got %0d",
+                     samples,
+                     CHAIN_NAMES[f],
+                     want,
+                     chain_got[f]
+                     ));
+        end
+      end
+      samples++;
+      outputs += produced.size();
+      chained += results.size();
+    end
+    $fclose(stim);
+    $fclose(golden);
+    $fclose(golden_chain);
+  endtask
+
+  // ==========================================================================
+  // Engine
+  // ==========================================================================
+  function automatic void engine_values(input sal_eng_result_t r, input sal_engine_model engine,
+                                        ref longint got[ENGINE_FIELDS]);
+    chan_state_t s;
+    s = r.state;
+    got = '{default: 0};
+    got[0] = longint'(r.init);
+    got[1] = zext(64'(r.sat_count), SAT_COUNT_W);
+    got[2] = sext(64'(r.z.i), Z_W);
+    got[3] = sext(64'(r.z.q), Z_W);
+    got[4] = zext(64'(r.theta_before), PHASE_W);
+    got[5] = sext(64'(r.phasor_cos), 16);
+    got[6] = sext(64'(r.phasor_sin), 16);
+    got[7] = sext(64'(r.zd.i), Z_W);
+    got[8] = sext(64'(r.zd.q), Z_W);
+    got[9] = zext(64'(r.symbol.hard_i), LEVEL_W);
+    got[10] = zext(64'(r.symbol.hard_q), LEVEL_W);
+    got[11] = sext(64'(r.symbol.soft_i), SOFT_W);
+    got[12] = sext(64'(r.symbol.soft_q), SOFT_W);
+    got[13] = zext(64'(r.flags), 2);
+    got[14] = sext(64'(r.eps), 16);
+    got[15] = zext(64'(r.symbol.lock), 1);
+    got[16] = zext(64'(r.declare), 1);
+    got[17] = zext(64'(r.window_end), 1);
+    got[18] = zext(64'(r.window_pwr), 30);
+    got[19] = zext(64'(r.window_flags), 10);
+    got[20] = zext(64'(s.theta), PHASE_W);
+    got[21] = zext(64'(s.integ), PHASE_W);
+    got[22] = sext(64'(s.pend_err.i), ERR_W);
+    got[23] = sext(64'(s.pend_err.q), ERR_W);
+    got[24] = zext(64'(s.pend_flags), 2);
+    got[25] = zext(64'(s.pend_mu), 5);
+    got[26] = zext(64'(s.pend_leak), 4);
+    got[27] = zext(64'(s.locked), 1);
+    got[28] = zext(64'(s.tracking), 1);
+    got[29] = zext(64'(s.win_count), 8);
+    got[30] = sext(64'(s.eps_sum), 22);
+    got[31] = zext(64'(s.eps_sq_sum), 29);
+    got[32] = zext(64'(s.var_sum), 26);
+    got[33] = zext(64'(s.pwr64), 28);
+    got[34] = zext(64'(s.pwr256), 30);
+    got[35] = zext(64'(s.prev_pwr256), 30);
+    got[36] = zext(64'(s.sat_sum), 16);
+    got[37] = zext(64'(s.flag_sum), 10);
+    got[38] = zext(64'(s.lock_run), 2);
+    got[39] = zext(64'(s.bad_run), 2);
+    got[40] = zext(64'(s.acq_windows), 8);
+    for (int j = 0; j < MODEL_TAPS; j++) begin
+      got[ENGINE_SCALARS+2*j] = engine.tap_i[j];
+      got[ENGINE_SCALARS+2*j+1] = engine.tap_q[j];
+      got[ENGINE_SCALARS+2*MODEL_TAPS+2*j] = engine.delay_i[j];
+      got[ENGINE_SCALARS+2*MODEL_TAPS+2*j+1] = engine.delay_q[j];
+    end
+  endfunction
+
+  function automatic string engine_name(input int unsigned field);
+    if (field < ENGINE_SCALARS) begin
+      return ENGINE_NAMES[field];
+    end
+    if (field < ENGINE_SCALARS + 2 * MODEL_TAPS) begin
+      return $sformatf("tap[%0d].%s", (field - ENGINE_SCALARS) / 2,
+                       field % 2 == ENGINE_SCALARS % 2 ? "i" : "q");
+    end
+    return $sformatf(
+        "delay[%0d].%s",
+        (field - ENGINE_SCALARS - 2 * MODEL_TAPS) / 2,
+        field % 2 == ENGINE_SCALARS % 2 ? "i" : "q"
+    );
+  endfunction
+
+  task automatic check_engine(output int unsigned symbols, ref int unsigned seen[string]);
+    int              stim;
+    int              golden;
+    string           kind;
+    int              values  [            9];
+    longint          got     [ENGINE_FIELDS];
+    longint          want;
+    chan_static_t    stat;
+    global_cfg_t     glb;
+    chan_cfg_t       cfg;
+    t2_t             older;
+    t2_t             newer;
+    sal_chan_model   channel;
+    sal_eng_result_t result;
+
+    stim = open_file("eng_in.txt", "r");
+    golden = open_file("eng_exp.txt", "r");
+    stat = '0;
+    glb = '0;
+    cfg = '0;
+    channel = new(stat, glb, cfg);
+    symbols = 0;
+    while ($fscanf(
+        stim, "%s", kind
+    ) == 1) begin
+      case (kind)
+        "G": begin
+          void'($fscanf(
+              stim,
+              "%d %d %d %d %d %d %d",
+              values[0],
+              values[1],
+              values[2],
+              values[3],
+              values[4],
+              values[5],
+              values[6]
+          ));
+          glb.lock_var = 24'(values[0]);
+          glb.unlock_var = 26'(values[1]);
+          glb.lock_pwr = 28'(values[2]);
+          glb.unlock_pwr = 30'(values[3]);
+          glb.plateau_shift = 4'(values[4]);
+          glb.sat_limit = 16'(values[5]);
+          glb.acq_timeout = 8'(values[6]);
+          channel.set_global(glb);
+        end
+        "C": begin
+          void'($fscanf(
+              stim,
+              "%d %d %d %d %d %d %d %d %d",
+              values[0],
+              values[1],
+              values[2],
+              values[3],
+              values[4],
+              values[5],
+              values[6],
+              values[7],
+              values[8]
+          ));
+          cfg.qam = qam_e'(values[0]);
+          cfg.mu_acq = 5'(values[1]);
+          cfg.mu_trk = 5'(values[2]);
+          cfg.leak = 4'(values[3]);
+          cfg.ref_tap = TAP_IDX_W'(values[4]);
+          cfg.loop_mode = loop_mode_e'(values[5]);
+          cfg.loop_kp = 4'(values[6]);
+          cfg.loop_ki = 5'(values[7]);
+          cfg.auto_reacq = values[8] != 0;
+          channel.apply_cfg(cfg);
+        end
+        "I": begin
+          void'($fscanf(stim, "%d", values[0]));
+          channel.apply_init(init_e'(values[0]));
+        end
+        "S": begin
+          void'($fscanf(stim, "%d %d %d %d", values[0], values[1], values[2], values[3]));
+          older  = '{i: T2_W'(values[0]), q: T2_W'(values[1])};
+          newer  = '{i: T2_W'(values[2]), q: T2_W'(values[3])};
+          result = channel.push_pair(older, newer);
+          engine_values(result, channel.engine, got);
+          for (int f = 0; f < ENGINE_FIELDS; f++) begin
+            if ($fscanf(golden, "%d", want) != 1) begin
+              $fatal(1, "FAIL: eng_exp.txt ends early at symbol %0d", symbols);
+            end
+            if (got[f] != want) begin
+              note_error(
+                  $sformatf(
+                  "engine symbol %0d %s expected %0d got %0d", symbols, engine_name(f), want, got[f]
+                  ));
+            end
+          end
+          if (result.declare) seen["declare"]++;
+          if (result.symbol.lock) seen["locked"]++;
+          if (result.sat_count != 0) seen["saturation"]++;
+          if (result.state.pend_flags == 2'b00) seen["flags clear"]++;
+          if (result.init == INIT_REACQ) seen["reacquire"]++;
+          if (result.theta_after < result.theta_before && result.eps > 0) seen["theta wrap"]++;
+          if (channel.cfg.loop_mode == LOOP_AUTO && result.state.tracking) seen["auto tracking"]++;
+          if (channel.cfg.loop_mode == LOOP_TRK) seen["trk mode"]++;
+          if (channel.cfg.loop_mode == LOOP_ACQ) seen["acq mode"]++;
+          symbols++;
+        end
+        default: $fatal(1, "FAIL: eng_in.txt record %s", kind);
+      endcase
+    end
+    if ($fscanf(golden, "%d", want) == 1) begin
+      $fatal(1, "FAIL: eng_exp.txt has more symbols than eng_in.txt");
+    end
+    $fclose(stim);
+    $fclose(golden);
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+  initial begin
+    int unsigned samples;
+    int unsigned outputs;
+    int unsigned chained;
+    int unsigned symbols;
+    int unsigned seen[string];
+    int unsigned min_samples;
+    int unsigned min_symbols;
+
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      $fatal(1, "FAIL: +vectors=DIR not given");
+    end
+    check_front_end(samples, outputs, chained);
+    $display("front end: %0d samples, %0d T/2 outputs, %0d symbols end to end", samples, outputs,
+             chained);
+    check_engine(symbols, seen);
+    $display("engine: %0d symbols", symbols);
+    foreach (seen[name]) begin
+      $display("  %-14s %0d", name, seen[name]);
+    end
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d mismatches", errors);
+    end
+    foreach (COVER_NAMES[k]) begin
+      if (!seen.exists(COVER_NAMES[k])) begin
+        $fatal(1, "FAIL: vectors never reach %s", COVER_NAMES[k]);
+      end
+    end
+    if (!$value$plusargs("min_samples=%d", min_samples)) begin
+      min_samples = 20000;
+    end
+    if (!$value$plusargs("min_symbols=%d", min_symbols)) begin
+      min_symbols = 25000;
+    end
+    if (samples < min_samples || symbols < min_symbols) begin
+      $fatal(1, "FAIL: only %0d samples and %0d symbols checked", samples, symbols);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

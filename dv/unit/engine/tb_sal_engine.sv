@@ -1,0 +1,821 @@
+// ============================================================================
+// tb_sal_engine.sv: equalizer and carrier against the channel model
+// ============================================================================
+
+module tb_sal_engine;
+
+  import sal_pkg::*;
+  import sal_model_pkg::*;
+
+  localparam int unsigned DRAIN_CYCLES = 60;
+
+  // Traffic phases: slots, percent of slots filled, channels used, percent of
+  // commits with a small step size, per-mille of picks with a requested
+  // initialization, threshold style (-1 random, see random_thresholds)
+  localparam int unsigned PHASES = 7;
+  localparam int unsigned PHASE_SLOTS[PHASES] = '{16000, 11000, 16000, 12000, 11000, 16000, 6000};
+  localparam int unsigned PHASE_FILL[PHASES] = '{100, 100, 100, 40, 100, 90, 100};
+  localparam int unsigned PHASE_CHANNELS[PHASES] = '{16, 1, 16, 16, 2, 16, 16};
+  localparam int unsigned PHASE_SMALL_MU[PHASES] = '{10, 0, 40, 10, 10, 5, 0};
+  localparam int unsigned PHASE_INIT[PHASES] = '{2, 0, 4, 0, 1, 3, 0};
+  localparam int PHASE_THRESHOLDS[PHASES] = '{-1, 1, 0, -1, 1, 3, 5};
+  localparam int unsigned TOTAL_SLOTS = PHASE_SLOTS.sum();
+  localparam int unsigned WATCHDOG_CYCLES = TOTAL_SLOTS * SLOT_CYCLES + PHASES * DRAIN_CYCLES
+      + 1000;
+  localparam int unsigned TURNAROUND = 33;
+  localparam int unsigned REREAD_GAP = TURNAROUND - PREFETCH_CYCLES;
+  localparam int unsigned MAX_ERRORS = 10;
+
+  logic        clk;
+  logic        rst_n;
+  sal_cfg_t    cfg;
+  slot_t       slot;
+  row_rd_t     row_rd;
+  row_wb_t     row_wb;
+  filter_rsp_t filter_rsp;
+  retire_t     retire;
+
+  sal_equalizer #(
+      .slot_t  (slot_t),
+      .row_rd_t(row_rd_t),
+      .row_wb_t(row_wb_t),
+      .rsp_t   (filter_rsp_t)
+  ) u_equalizer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot      (slot),
+      .row_rd    (row_rd),
+      .row_wb    (row_wb),
+      .filter_rsp(filter_rsp)
+  );
+
+  sal_carrier #(
+      .slot_t  (slot_t),
+      .rsp_t   (filter_rsp_t),
+      .retire_t(retire_t)
+  ) u_carrier (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .slot      (slot),
+      .filter_rsp(filter_rsp),
+      .retire    (retire)
+  );
+
+  // ==========================================================================
+  // Clock and watchdog
+  // ==========================================================================
+  int unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        $fatal(1, "FAIL: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // One symbol in flight
+  // ==========================================================================
+  // The linter does not follow class members written through handles.
+  // verilator lint_off DECLFILENAME
+  // verilator lint_off UNUSEDSIGNAL
+  // verilator lint_off UNDRIVEN
+  class slot_record;
+    chan_t           channel;
+    int unsigned     index;
+    int unsigned     pick;
+    slot_t           header;
+    ctx_row_t        rows         [NUM_ROWS];
+    sal_eng_result_t result;
+    ctx_row_t        expected_rows[NUM_ROWS];
+    bit              row_written  [NUM_ROWS];
+    int unsigned     first_write;
+    int unsigned     writes;
+
+    function int unsigned start();
+      return pick + PREFETCH_CYCLES;
+    endfunction
+  endclass
+  // verilator lint_on UNDRIVEN
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on DECLFILENAME
+
+  // ==========================================================================
+  // Context manager stand-in: context copy, state copy and requests
+  // ==========================================================================
+  ctx_row_t        context_ram      [NUM_CHANNELS] [NUM_ROWS];
+  chan_state_t     state_array      [NUM_CHANNELS];
+  chan_cfg_t       active_cfg       [NUM_CHANNELS];
+  gen_t            generation       [NUM_CHANNELS];
+  init_e           init_due         [NUM_CHANNELS];
+  bit              in_flight        [NUM_CHANNELS];
+  int unsigned     last_pick        [NUM_CHANNELS];
+  bit              picked_before    [NUM_CHANNELS];
+  int unsigned     symbol_index     [NUM_CHANNELS];
+  sal_engine_model model            [NUM_CHANNELS];
+  slot_record      flight           [           $];
+  slot_record      write_queue      [           $];
+  global_cfg_t     glb;
+
+  // Source shape per channel
+  string           style            [NUM_CHANNELS];
+  real             rotation         [NUM_CHANNELS];
+  real             phase_angle      [NUM_CHANNELS];
+  real             scale            [NUM_CHANNELS];
+  real             noise            [NUM_CHANNELS];
+
+  // Phase settings
+  int unsigned     fill_percent;
+  int unsigned     channel_limit;
+  int unsigned     small_mu_percent;
+  int unsigned     init_permille;
+
+  // Statistics
+  int unsigned     errors;
+  int unsigned     wb_latency;
+  bit              wb_latency_known;
+  int unsigned     hits             [string];
+
+  function automatic void fail_case(input string message);
+    errors++;
+    $display("MISMATCH cycle %0d %s", cycle, message);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "FAIL: %0d mismatches", errors);
+    end
+  endfunction
+
+  function automatic real gaussian();
+    real sum;
+    sum = 0.0;
+    for (int k = 0; k < 12; k++) begin
+      sum += real'($urandom_range(65535)) / 65536.0;
+    end
+    return sum - 6.0;
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // ==========================================================================
+  // Random configuration and stimulus
+  // ==========================================================================
+  // Styles: 0 locks easily and never unlocks, 1 and 2 declare often, 3 has
+  // the reset values, 4 is random, 5 puts every threshold at zero so that
+  // constant inputs meet the comparisons at equality
+  function automatic global_cfg_t random_thresholds(input int kind);
+    global_cfg_t value;
+    value = glb;
+    case (kind < 0 ? int'($urandom_range(
+        4
+    )) : kind)
+      0: begin
+        value.lock_var = 24'($urandom_range(24'hFFFFFF, 65536));
+        value.unlock_var = '1;
+        value.lock_pwr = 28'($urandom_range(28'hFFFFFFF, 1 << 20));
+        value.unlock_pwr = '1;
+        value.plateau_shift = 4'($urandom_range(15));
+        value.sat_limit = '1;
+        value.acq_timeout = 8'($urandom_range(255, 8));
+      end
+      1, 2: begin
+        value.lock_var = 24'($urandom());
+        value.unlock_var = 26'($urandom_range(4095));
+        value.lock_pwr = 28'($urandom());
+        value.unlock_pwr = 30'($urandom_range(16383));
+        value.plateau_shift = 4'($urandom_range(15));
+        value.sat_limit = 16'($urandom_range(199));
+        value.acq_timeout = 8'($urandom_range(3));
+      end
+      5: begin
+        value.lock_var = '0;
+        value.unlock_var = '0;
+        value.lock_pwr = '0;
+        value.unlock_pwr = '0;
+        value.plateau_shift = '0;
+        value.sat_limit = '0;
+        value.acq_timeout = '0;
+      end
+      3: begin
+        value.lock_var = 24'd2048;
+        value.unlock_var = 26'd32768;
+        value.lock_pwr = 28'd65536;
+        value.unlock_pwr = 30'd1048576;
+        value.plateau_shift = 4'd4;
+        value.sat_limit = 16'd64;
+        value.acq_timeout = 8'd32;
+      end
+      default: begin
+        value.lock_var = 24'($urandom());
+        value.unlock_var = 26'($urandom());
+        value.lock_pwr = 28'($urandom());
+        value.unlock_pwr = 30'($urandom());
+        value.plateau_shift = 4'($urandom());
+        value.sat_limit = 16'($urandom());
+        value.acq_timeout = 8'($urandom());
+      end
+    endcase
+    return value;
+  endfunction
+
+  function automatic chan_cfg_t random_cfg();
+    chan_cfg_t value;
+    value = chan_cfg_t'({$urandom(), $urandom()});
+    value.qam = qam_e'($urandom_range(4));
+    value.mu_acq = 5'($urandom_range(20, 8));
+    value.mu_trk = 5'($urandom_range(22, 8));
+    if (chance(small_mu_percent)) begin
+      value.mu_acq = 5'($urandom_range(3));
+      value.mu_trk = 5'($urandom_range(3));
+    end else if (chance(10)) begin
+      value.mu_acq = 5'($urandom_range(31, 20));
+      value.mu_trk = 5'($urandom_range(31, 20));
+    end
+    value.leak = chance(75) ? 4'd0 : 4'($urandom_range(15, 1));
+    value.ref_tap = TAP_IDX_W'($urandom_range(NUM_TAPS - 1));
+    case ($urandom_range(
+        3
+    ))
+      0: value.loop_mode = LOOP_ACQ;
+      1: value.loop_mode = LOOP_TRK;
+      default: value.loop_mode = LOOP_AUTO;
+    endcase
+    value.loop_kp = 4'($urandom_range(15));
+    value.loop_ki = 5'($urandom_range(31));
+    value.auto_reacq = 1'($urandom_range(1));
+    return value;
+  endfunction
+
+  function automatic void restyle(input chan_t channel);
+    case ($urandom_range(
+        6
+    ))
+      0, 1, 2: style[channel] = "clean";
+      3: style[channel] = "noisy";
+      4: style[channel] = "random";
+      5: style[channel] = "big";
+      default: style[channel] = "zero";
+    endcase
+    case ($urandom_range(
+        2
+    ))
+      0: rotation[channel] = 0.0;
+      1: rotation[channel] = (real'($urandom_range(1000)) - 500.0) / 10000.0;
+      default: rotation[channel] = (real'($urandom_range(1000)) - 500.0) / 1666.0;
+    endcase
+    scale[channel] = 0.7 + real'($urandom_range(600)) / 1000.0;
+    case ($urandom_range(
+        3
+    ))
+      0: noise[channel] = 0.0;
+      1: noise[channel] = 2.0;
+      2: noise[channel] = 10.0;
+      default: noise[channel] = 40.0;
+    endcase
+  endfunction
+
+  function automatic logic signed [T2_W-1:0] clip12(input real value);
+    if (value > 2047.0) begin
+      return T2_W'(2047);
+    end
+    if (value < -2048.0) begin
+      return T2_W'(-2048);
+    end
+    return T2_W'($rtoi(value));
+  endfunction
+
+  // Constellation points at the equalizer input, where unity taps give Z = 16 x
+  function automatic t2_t source_sample(input chan_t channel, input int level_i, input int level_q,
+                                        input qam_e qam);
+    real unit;
+    real sigma;
+    real point_i;
+    real point_q;
+    t2_t sample;
+    case (style[channel])
+      "random": return t2_t'($urandom());
+      "big": begin
+        sample.i = chance(50) ? T2_W'($urandom()) : (chance(50) ? T2_W'(2047) : T2_W'(-2048));
+        sample.q = chance(50) ? T2_W'($urandom()) : (chance(50) ? T2_W'(2047) : T2_W'(-2048));
+        return sample;
+      end
+      "zero":   return '0;
+      default: begin
+      end
+    endcase
+    unit = real'(QAM_G[int'(qam)]) / 16.0 * scale[channel];
+    sigma = noise[channel] * (style[channel] == "noisy" ? 6.0 : 1.0);
+    point_i = unit * real'(level_i);
+    point_q = unit * real'(level_q);
+    sample.i = clip12(
+        point_i * $cos(
+            phase_angle[channel]
+        ) - point_q * $sin(
+            phase_angle[channel]) + sigma * gaussian()
+    );
+    sample.q = clip12(
+        point_q * $cos(
+            phase_angle[channel]
+        ) + point_i * $sin(
+            phase_angle[channel]) + sigma * gaussian()
+    );
+    return sample;
+  endfunction
+
+  function automatic t2_pair_t source_pair(input chan_t channel, input qam_e qam);
+    int       levels;
+    int       corner;
+    int       level_i;
+    int       level_q;
+    t2_pair_t pair;
+    levels = int'(QAM_L[int'(qam)]);
+    corner = int'(QAM_CORNER[int'(qam)]);
+    do begin
+      level_i = 2 * int'($urandom_range(levels - 1)) - levels + 1;
+      level_q = 2 * int'($urandom_range(levels - 1)) - levels + 1;
+    end while (corner != 0 && (level_i >= corner || -level_i >= corner) &&
+               (level_q >= corner || -level_q >= corner));
+    phase_angle[channel] += rotation[channel];
+    pair.older = source_sample(channel, level_i, level_q, qam);
+    pair.newer = source_sample(channel, level_i, level_q, qam);
+    return pair;
+  endfunction
+
+  // ==========================================================================
+  // Pick, prefetch and initialization
+  // ==========================================================================
+  function automatic chan_state_t initial_state();
+    chan_state_t value;
+    value = '0;
+    value.prev_pwr256 = '1;
+    return value;
+  endfunction
+
+  // Row r as the context manager presents it, with the initial taps and, for
+  // a full initialization, a zero delay line substituted
+  function automatic ctx_row_t read_row(input slot_record record, input int unsigned r);
+    ctx_row_t data;
+    data = context_ram[record.channel][r];
+    if (record.header.ctl.init != INIT_NONE) begin
+      for (int k = 0; k < ROW_TAPS; k++) begin
+        data.taps[k] = '0;
+        if (ROW_TAPS * r + k == int'(record.header.ctl.cfg.ref_tap)) begin
+          data.taps[k].i = TAP_W'(TAP_UNITY);
+        end
+        if (record.header.ctl.init == INIT_FULL) begin
+          data.delay[k] = '0;
+        end
+      end
+    end
+    return data;
+  endfunction
+
+  task automatic pick_channel(input chan_t channel);
+    slot_record record;
+    chan_cfg_t  cfg_next;
+    bit         commit;
+
+    // Requests sampled at the pick
+    commit   = chance(2);
+    cfg_next = commit ? random_cfg() : active_cfg[channel];
+    if ($urandom_range(999) < init_permille) begin
+      init_due[channel]   = INIT_FULL;
+      generation[channel] = generation[channel] + 1'b1;
+    end else if ($urandom_range(999) < init_permille && init_due[channel] == INIT_NONE) begin
+      init_due[channel] = INIT_REACQ;
+    end
+    if (chance(1)) begin
+      restyle(channel);
+    end
+
+    record = new();
+    record.channel = channel;
+    record.index = symbol_index[channel];
+    record.pick = cycle;
+    record.header.valid = 1'b1;
+    record.header.channel = channel;
+    record.header.ctl.gen = generation[channel];
+    record.header.ctl.init = init_due[channel];
+    record.header.ctl.commit = commit;
+    record.header.ctl.cfg = cfg_next;
+    record.header.state = (init_due[channel] == INIT_NONE) ? state_array[channel] : initial_state();
+    record.header.fresh = source_pair(channel, cfg_next.qam);
+
+    // Expected symbol
+    model[channel].set_cfg(cfg_next);
+    if (init_due[channel] != INIT_NONE) begin
+      model[channel].init(init_due[channel], int'(cfg_next.ref_tap));
+    end
+    record.result =
+        model[channel].symbol(record.header.fresh.older, record.header.fresh.newer, glb);
+    record.result.init = init_due[channel];
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      record.expected_rows[r] = model[channel].row(r);
+    end
+
+    // Control applies the pick at the end of the pick cycle
+    if (picked_before[channel] && cycle == last_pick[channel] + TURNAROUND) begin
+      hits["back to back"]++;
+    end
+    active_cfg[channel] = cfg_next;
+    init_due[channel] = INIT_NONE;
+    in_flight[channel] = 1'b1;
+    last_pick[channel] = cycle;
+    picked_before[channel] = 1'b1;
+    symbol_index[channel]++;
+    flight.push_back(record);
+    write_queue.push_back(record);
+    note_cover(record);
+  endtask
+
+  function automatic void note_cover(input slot_record record);
+    sal_eng_result_t result;
+    string           name;
+    result = record.result;
+    name   = $sformatf("qam %0d", record.header.ctl.cfg.qam);
+    hits[name]++;
+    name = $sformatf("mode %s", record.header.ctl.cfg.loop_mode.name());
+    hits[name]++;
+    if (result.flags == 2'b00) hits["both flags clear"]++;
+    if (result.sat_count != 0) hits["tap saturation"]++;
+    if (result.sat_count > 8) hits["wide saturation"]++;
+    if (result.theta_after < result.theta_before && result.eps > 0) hits["theta wrap up"]++;
+    if (result.theta_after > result.theta_before && result.eps < 0) hits["theta wrap down"]++;
+    if (result.init == INIT_FULL) hits["init full"]++;
+    if (result.init == INIT_REACQ) hits["init reacquire"]++;
+    if (result.declare) hits["declare"]++;
+    if (result.window_end) hits["window end"]++;
+    if (result.symbol.lock) hits["locked"]++;
+    if (result.state.tracking && !record.header.state.tracking) hits["auto tracking"]++;
+    if (record.header.ctl.commit) hits["commit"]++;
+  endfunction
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  function automatic string who(input slot_record record);
+    return $sformatf("channel %0d symbol %0d", record.channel, record.index);
+  endfunction
+
+  function automatic void compare(input slot_record record, input string field,
+                                  input logic [63:0] expected, input logic [63:0] got);
+    if (expected !== got) begin
+      fail_case($sformatf(
+                "%s %s expected %0d got %0d", who(record), field, $signed(expected), $signed(got)));
+    end
+  endfunction
+
+  task automatic check_filter(input slot_record record);
+    compare(record, "filter_rsp.y.i", 64'(record.result.z.i), 64'(filter_rsp.y.i));
+    compare(record, "filter_rsp.y.q", 64'(record.result.z.q), 64'(filter_rsp.y.q));
+    compare(record, "filter_rsp.sat_count", 64'(record.result.sat_count),
+            64'(filter_rsp.sat_count));
+  endtask
+
+  task automatic check_retire(input slot_record record);
+    sal_eng_result_t expected;
+    expected = record.result;
+    compare(record, "retire.channel", 64'(record.channel), 64'(retire.channel));
+    compare(record, "retire.gen", 64'(record.header.ctl.gen), 64'(retire.gen));
+    compare(record, "symbol.hard_i", 64'(expected.symbol.hard_i), 64'(retire.symbol.hard_i));
+    compare(record, "symbol.hard_q", 64'(expected.symbol.hard_q), 64'(retire.symbol.hard_q));
+    compare(record, "symbol.soft_i", 64'(expected.symbol.soft_i), 64'(retire.symbol.soft_i));
+    compare(record, "symbol.soft_q", 64'(expected.symbol.soft_q), 64'(retire.symbol.soft_q));
+    compare(record, "symbol.lock", 64'(expected.symbol.lock), 64'(retire.symbol.lock));
+    compare(record, "flags", 64'(expected.flags), 64'(retire.flags));
+    compare(record, "sat_count", 64'(expected.sat_count), 64'(retire.sat_count));
+    compare(record, "declare", 64'(expected.declare), 64'(retire.declare));
+    compare(record, "window_end", 64'(expected.window_end), 64'(retire.window_end));
+    if (expected.window_end) begin
+      compare(record, "window_pwr", 64'(expected.window_pwr), 64'(retire.window_pwr));
+      compare(record, "window_flags", 64'(expected.window_flags), 64'(retire.window_flags));
+    end
+    compare(record, "state.theta", 64'(expected.state.theta), 64'(retire.state.theta));
+    compare(record, "state.integ", 64'(expected.state.integ), 64'(retire.state.integ));
+    compare(record, "state.pend_err.i", 64'(expected.state.pend_err.i),
+            64'(retire.state.pend_err.i));
+    compare(record, "state.pend_err.q", 64'(expected.state.pend_err.q),
+            64'(retire.state.pend_err.q));
+    compare(record, "state.pend_flags", 64'(expected.state.pend_flags),
+            64'(retire.state.pend_flags));
+    compare(record, "state.pend_mu", 64'(expected.state.pend_mu), 64'(retire.state.pend_mu));
+    compare(record, "state.pend_leak", 64'(expected.state.pend_leak), 64'(retire.state.pend_leak));
+    compare(record, "state.locked", 64'(expected.state.locked), 64'(retire.state.locked));
+    compare(record, "state.tracking", 64'(expected.state.tracking), 64'(retire.state.tracking));
+    compare(record, "state.win_count", 64'(expected.state.win_count), 64'(retire.state.win_count));
+    compare(record, "state.eps_sum", 64'(expected.state.eps_sum), 64'(retire.state.eps_sum));
+    compare(record, "state.eps_sq_sum", 64'(expected.state.eps_sq_sum),
+            64'(retire.state.eps_sq_sum));
+    compare(record, "state.var_sum", 64'(expected.state.var_sum), 64'(retire.state.var_sum));
+    compare(record, "state.pwr64", 64'(expected.state.pwr64), 64'(retire.state.pwr64));
+    compare(record, "state.pwr256", 64'(expected.state.pwr256), 64'(retire.state.pwr256));
+    compare(record, "state.prev_pwr256", 64'(expected.state.prev_pwr256),
+            64'(retire.state.prev_pwr256));
+    compare(record, "state.sat_sum", 64'(expected.state.sat_sum), 64'(retire.state.sat_sum));
+    compare(record, "state.flag_sum", 64'(expected.state.flag_sum), 64'(retire.state.flag_sum));
+    compare(record, "state.lock_run", 64'(expected.state.lock_run), 64'(retire.state.lock_run));
+    compare(record, "state.bad_run", 64'(expected.state.bad_run), 64'(retire.state.bad_run));
+    compare(record, "state.acq_windows", 64'(expected.state.acq_windows),
+            64'(retire.state.acq_windows));
+  endtask
+
+  // Row write-backs come in three consecutive cycles per slot, in slot order,
+  // at a fixed latency, and land before the channel's rows can be read again.
+  task automatic check_row_write();
+    slot_record  record;
+    int unsigned r;
+    if (write_queue.size() == 0) begin
+      fail_case("row_wb valid with no slot waiting for a write-back");
+      return;
+    end
+    record = write_queue[0];
+    r = int'(row_wb.row);
+    if (row_wb.channel !== record.channel || r >= NUM_ROWS || record.row_written[r]) begin
+      fail_case($sformatf(
+                "%s row_wb channel %0d row %0d out of turn", who(record), row_wb.channel, row_wb.row
+                ));
+      return;
+    end
+    if (record.writes == 0) begin
+      record.first_write = cycle;
+      if (!wb_latency_known) begin
+        wb_latency = cycle - record.start();
+        wb_latency_known = 1'b1;
+      end else if (cycle - record.start() != wb_latency) begin
+        fail_case($sformatf(
+                  "%s row_wb latency %0d, earlier slots %0d",
+                  who(
+                      record
+                  ),
+                  cycle - record.start(),
+                  wb_latency
+                  ));
+      end
+    end else if (cycle != record.first_write + record.writes) begin
+      fail_case($sformatf("%s row_wb cycles not consecutive", who(record)));
+    end
+    if (cycle < record.start() + r || cycle >= record.start() + REREAD_GAP + r) begin
+      fail_case($sformatf(
+                "%s row %0d written at slot cycle %0d", who(record), r, cycle - record.start()));
+    end
+    for (int k = 0; k < ROW_TAPS; k++) begin
+      compare(record, $sformatf("tap[%0d].i", ROW_TAPS * r + k),
+              64'(record.expected_rows[r].taps[k].i), 64'(row_wb.data.taps[k].i));
+      compare(record, $sformatf("tap[%0d].q", ROW_TAPS * r + k),
+              64'(record.expected_rows[r].taps[k].q), 64'(row_wb.data.taps[k].q));
+      compare(record, $sformatf("delay[%0d].i", ROW_TAPS * r + k),
+              64'(record.expected_rows[r].delay[k].i), 64'(row_wb.data.delay[k].i));
+      compare(record, $sformatf("delay[%0d].q", ROW_TAPS * r + k),
+              64'(record.expected_rows[r].delay[k].q), 64'(row_wb.data.delay[k].q));
+    end
+    context_ram[record.channel][r] = row_wb.data;
+    record.row_written[r] = 1'b1;
+    record.writes++;
+    if (record.writes == NUM_ROWS) begin
+      void'(write_queue.pop_front());
+    end
+  endtask
+
+  // ==========================================================================
+  // One cycle, run in the low clock phase
+  // ==========================================================================
+  task automatic run_cycle(input bit allow_picks);
+    chan_t                  candidates    [$];
+    slot_record             header_record;
+    slot_record             row_record;
+    slot_record             filter_record;
+    slot_record             retire_record;
+    logic       [ROW_W-1:0] row_number;
+
+    // Active configuration as registered by Control
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      cfg.chan[c] = active_cfg[c];
+    end
+    cfg.glb = glb;
+
+    // Pick in phase-0 cycles, among channels neither in flight nor too recent
+    if (allow_picks && cycle % SLOT_CYCLES == 0 && chance(fill_percent)) begin
+      for (int c = 0; c < channel_limit; c++) begin
+        if (!in_flight[c] && (!picked_before[c] || cycle >= last_pick[c] + TURNAROUND)) begin
+          candidates.push_back(chan_t'(c));
+        end
+      end
+      if (candidates.size() != 0) begin
+        pick_channel(candidates[$urandom_range(candidates.size()-1)]);
+      end
+    end
+
+    // Prefetch reads, then the slot header and rows of this cycle
+    header_record = null;
+    row_record = null;
+    filter_record = null;
+    retire_record = null;
+    row_number = 0;
+    foreach (flight[k]) begin
+      if (cycle >= flight[k].pick && cycle < flight[k].pick + NUM_ROWS) begin
+        flight[k].rows[cycle-flight[k].pick] = read_row(flight[k], cycle - flight[k].pick);
+      end
+      if (cycle == flight[k].start()) begin
+        header_record = flight[k];
+      end
+      if (cycle >= flight[k].start() && cycle < flight[k].start() + NUM_ROWS) begin
+        row_record = flight[k];
+        row_number = ROW_W'(cycle - flight[k].start());
+      end
+      if (cycle == flight[k].start() + FILTER_LATENCY) begin
+        filter_record = flight[k];
+      end
+      if (cycle == flight[k].start() + RETIRE_LATENCY) begin
+        retire_record = flight[k];
+      end
+    end
+
+    // Idle inputs carry random data with valid low
+    if (header_record != null) begin
+      slot = header_record.header;
+    end else begin
+      for (int k = 0; k < $bits(slot_t) / 32 + 1; k++) begin
+        slot = (slot << 32) | slot_t'($urandom());
+      end
+      slot.valid = 1'b0;
+    end
+    row_rd.valid = 1'b0;
+    row_rd.row   = ROW_W'($urandom());
+    for (int k = 0; k < ROW_TAPS; k++) begin
+      row_rd.data.taps[k]  = tap_t'({$urandom(), $urandom()});
+      row_rd.data.delay[k] = t2_t'($urandom());
+    end
+    if (row_record != null) begin
+      row_rd.valid = 1'b1;
+      row_rd.row   = row_number;
+      row_rd.data  = row_record.rows[int'(row_number)];
+    end
+    // Outputs of this cycle
+    #1;
+    if (filter_rsp.valid !== (filter_record != null)) begin
+      fail_case($sformatf(
+                "filter_rsp.valid %b, expected %b", filter_rsp.valid, filter_record != null));
+    end else if (filter_record != null) begin
+      check_filter(filter_record);
+    end
+
+    if (row_wb.valid === 1'b1) begin
+      check_row_write();
+    end else if (row_wb.valid !== 1'b0) begin
+      fail_case("row_wb.valid unknown");
+    end
+    if (write_queue.size() != 0 && cycle >= write_queue[0].start() + REREAD_GAP + NUM_ROWS) begin
+      fail_case($sformatf("%s row write-back missing", who(write_queue[0])));
+      void'(write_queue.pop_front());
+    end
+
+    if (retire.valid !== (retire_record != null)) begin
+      fail_case($sformatf("retire.valid %b, expected %b", retire.valid, retire_record != null));
+    end else if (retire_record != null) begin
+      check_retire(retire_record);
+      state_array[retire_record.channel] = retire.state;
+      in_flight[retire_record.channel]   = 1'b0;
+      if (retire.declare && retire_record.header.ctl.cfg.auto_reacq
+          && init_due[retire_record.channel] == INIT_NONE) begin
+        init_due[retire_record.channel] = INIT_REACQ;
+        hits["auto reacquire"]++;
+      end
+      void'(flight.pop_front());
+    end
+
+    @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+  initial begin
+    int unsigned seed;
+    string       required[$];
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("seed %0d", seed);
+
+    cfg = '0;
+    for (int k = 0; k < $bits(sal_cfg_t) / 32 + 1; k++) begin
+      cfg = (cfg << 32) | sal_cfg_t'($urandom());
+    end
+    glb = cfg.glb;
+    small_mu_percent = 10;
+    init_permille = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      model[c] = new();
+      active_cfg[c] = random_cfg();
+      generation[c] = gen_t'($urandom());
+      init_due[c] = INIT_FULL;
+      in_flight[c] = 1'b0;
+      picked_before[c] = 1'b0;
+      symbol_index[c] = 0;
+      state_array[c] = chan_state_t'({
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      });
+      phase_angle[c] = real'($urandom_range(6283)) / 1000.0;
+      restyle(chan_t'(c));
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        for (int k = 0; k < ROW_TAPS; k++) begin
+          context_ram[c][r].taps[k]  = tap_t'({$urandom(), $urandom()});
+          context_ram[c][r].delay[k] = t2_t'($urandom());
+        end
+      end
+    end
+    slot   = '0;
+    row_rd = '0;
+
+    rst_n  = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (cycle % SLOT_CYCLES != 0) @(negedge clk);
+
+    // Phases: global thresholds change only while nothing is in flight
+    for (int phase = 0; phase < PHASES; phase++) begin
+      glb = random_thresholds(PHASE_THRESHOLDS[phase]);
+      fill_percent = PHASE_FILL[phase];
+      channel_limit = PHASE_CHANNELS[phase];
+      small_mu_percent = PHASE_SMALL_MU[phase];
+      init_permille = PHASE_INIT[phase];
+      if (PHASE_THRESHOLDS[phase] == 5) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          style[c] = chance(50) ? "zero" : "clean";
+          noise[c] = 0.0;
+          rotation[c] = 0.0;
+        end
+      end
+      $display("phase %0d: fill %0d%%, %0d channels, lock_var %0d unlock_pwr %0d acq_timeout %0d",
+               phase, fill_percent, channel_limit, glb.lock_var, glb.unlock_pwr, glb.acq_timeout);
+      repeat (PHASE_SLOTS[phase] * SLOT_CYCLES) begin
+        run_cycle(1'b1);
+      end
+      repeat (DRAIN_CYCLES) run_cycle(1'b0);
+      if (flight.size() != 0 || write_queue.size() != 0) begin
+        fail_case($sformatf("%0d symbols still in flight after the drain", flight.size()));
+      end
+    end
+
+    foreach (hits[name]) begin
+      $display("  %-18s %0d", name, hits[name]);
+    end
+    $display("row write-back at slot cycle %0d, filter_rsp at %0d, retire at %0d", wb_latency,
+             FILTER_LATENCY, RETIRE_LATENCY);
+    required = '{
+        "qam 0",
+        "qam 1",
+        "qam 2",
+        "qam 3",
+        "qam 4",
+        "mode LOOP_ACQ",
+        "mode LOOP_TRK",
+        "mode LOOP_AUTO",
+        "both flags clear",
+        "tap saturation",
+        "theta wrap up",
+        "theta wrap down",
+        "init full",
+        "init reacquire",
+        "declare",
+        "window end",
+        "locked",
+        "auto tracking",
+        "commit",
+        "auto reacquire",
+        "back to back"
+    };
+    foreach (required[k]) begin
+      if (!hits.exists(required[k]) || hits[required[k]] == 0) begin
+        $fatal(1, "FAIL: stimulus never reached %s", required[k]);
+      end
+    end
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d mismatches", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

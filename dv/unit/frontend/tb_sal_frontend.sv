@@ -1,0 +1,521 @@
+// ============================================================================
+// tb_sal_frontend.sv: front end against the channel model
+// ============================================================================
+
+module tb_sal_frontend;
+
+  import sal_pkg::*;
+  import sal_model_pkg::*;
+
+  localparam int unsigned RANDOM_CYCLES = 60000;
+  localparam int unsigned BACKLOG_FILL = 400;
+  localparam int unsigned BACKLOG_SETTLE = 200;
+  localparam int unsigned BACKLOG_CYCLES = 4000;
+  localparam int unsigned DRAIN_CYCLES = 400;
+  localparam int unsigned WATCHDOG_CYCLES = 2 * RANDOM_CYCLES + BACKLOG_CYCLES + 20000;
+  localparam int unsigned PASS_INTERVAL = 16;
+  localparam int unsigned RESET_OFFSET_MAX = 16;
+  localparam int unsigned MAX_ERRORS = 10;
+
+  typedef logic [NUM_CHANNELS-1:0][T2_COUNT_W-1:0] count_array_t;
+
+  logic                            clk;
+  logic                            rst_n;
+  sal_cfg_t                        cfg;
+  chan_ctl_t                       chan_ctl;
+  logic         [NUM_CHANNELS-1:0] avail;
+  sample_req_t                     sample_req;
+  sample_rsp_t                     sample_rsp;
+  count_array_t                    t2_count;
+  t2_pop_req_t                     t2_pop;
+  t2_pair_t                        t2_pair;
+
+  sal_frontend #(
+      .req_t (sample_req_t),
+      .rsp_t (sample_rsp_t),
+      .pop_t (t2_pop_req_t),
+      .pair_t(t2_pair_t)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .chan_ctl  (chan_ctl),
+      .avail     (avail),
+      .sample_req(sample_req),
+      .sample_rsp(sample_rsp),
+      .t2_count  (t2_count),
+      .t2_pop    (t2_pop),
+      .t2_pair   (t2_pair)
+  );
+
+  // ==========================================================================
+  // Clock and watchdog
+  // ==========================================================================
+  int unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        $fatal(1, "FAIL: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Channel sources, ingress stand-in and models
+  // ==========================================================================
+  // A queued sample remembers how many T/2 outputs the model released for it,
+  // which gives the number of passes it costs.
+  typedef struct {
+    sample_t sample;
+    int unsigned     outputs;
+  } queued_t;
+
+  typedef struct {
+    logic    valid;
+    sample_t sample;
+  } response_t;
+
+  sal_fe_model                    model               [     NUM_CHANNELS];
+  queued_t                        ingress             [     NUM_CHANNELS] [$];
+  t2_t                            expected            [     NUM_CHANNELS] [$];
+  response_t                      response_pipe       [SAMPLE_RD_LATENCY];
+  t2_t                            pair_expected       [                2];
+  logic                           pair_due;
+  chan_t                          pair_channel;
+
+  // Source shape per channel
+  real                            amplitude           [     NUM_CHANNELS];
+  real                            noise               [     NUM_CHANNELS];
+  int unsigned                    levels              [     NUM_CHANNELS];
+  int unsigned                    arrival_permille    [     NUM_CHANNELS];
+  int                             symbol_i            [     NUM_CHANNELS];
+  int                             symbol_q            [     NUM_CHANNELS];
+  bit                             on_time_next        [     NUM_CHANNELS];
+  int unsigned                    stall_until         [     NUM_CHANNELS];
+
+  // Reset plan and statistics
+  int unsigned                    reset_at            [     NUM_CHANNELS];
+  bit                             reset_armed         [     NUM_CHANNELS];
+  int unsigned                    reset_count;
+  int unsigned                    reset_in_pass;
+  int unsigned                    samples_in          [     NUM_CHANNELS];
+  int unsigned                    pairs_checked       [     NUM_CHANNELS];
+  int unsigned                    full_fifo_cycles;
+  int unsigned                    two_output_samples;
+  int unsigned                    zero_output_samples;
+  int unsigned                    errors;
+  int unsigned                    passes              [     NUM_CHANNELS];
+  bit                             measuring;
+  logic        [NUM_CHANNELS-1:0] avail_next;
+  bit                             resets_enabled;
+
+  function automatic real gaussian();
+    real sum;
+    sum = 0.0;
+    for (int k = 0; k < 12; k++) begin
+      sum += real'($urandom_range(65535)) / 65536.0;
+    end
+    return sum - 6.0;
+  endfunction
+
+  function automatic int clip16(input real value);
+    if (value > 32767.0) begin
+      return 32767;
+    end
+    if (value < -32768.0) begin
+      return -32768;
+    end
+    return $rtoi(value);
+  endfunction
+
+  function automatic int random_level(input int unsigned count);
+    return 2 * int'($urandom_range(count - 1)) - int'(count) + 1;
+  endfunction
+
+  // Two samples per symbol: the symbol itself, then halfway to the next one
+  function automatic sample_t next_sample(input chan_t channel);
+    real     value_i;
+    real     value_q;
+    int      next_i;
+    int      next_q;
+    real     unit;
+    sample_t sample;
+    unit = amplitude[channel] / real'(levels[channel]);
+    if (on_time_next[channel]) begin
+      value_i = unit * real'(symbol_i[channel]);
+      value_q = unit * real'(symbol_q[channel]);
+    end else begin
+      next_i = random_level(levels[channel]);
+      next_q = random_level(levels[channel]);
+      value_i = unit * real'(symbol_i[channel] + next_i) / 2.0;
+      value_q = unit * real'(symbol_q[channel] + next_q) / 2.0;
+      symbol_i[channel] = next_i;
+      symbol_q[channel] = next_q;
+    end
+    on_time_next[channel] = !on_time_next[channel];
+    value_i += noise[channel] * gaussian();
+    value_q += noise[channel] * gaussian();
+    if ($urandom_range(999) == 0) begin
+      value_i = real'($urandom_range(65535)) - 32768.0;
+    end
+    sample.i = SAMPLE_W'(clip16(value_i));
+    sample.q = SAMPLE_W'(clip16(value_q));
+    return sample;
+  endfunction
+
+  // A new sample enters the ingress queue and the model at once, because the
+  // model output depends only on the sample sequence.
+  task automatic arrive(input chan_t channel);
+    queued_t entry;
+    t2_t     produced[$];
+    entry.sample = next_sample(channel);
+    model[channel].push_sample(int'(entry.sample.i), int'(entry.sample.q), produced);
+    entry.outputs = produced.size();
+    if (entry.outputs == 2) begin
+      two_output_samples++;
+    end
+    if (entry.outputs == 0) begin
+      zero_output_samples++;
+    end
+    foreach (produced[k]) begin
+      expected[channel].push_back(produced[k]);
+    end
+    ingress[channel].push_back(entry);
+    samples_in[channel]++;
+  endtask
+
+  function automatic void fail_case(input string message);
+    errors++;
+    $display("MISMATCH cycle %0d %s", cycle, message);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "FAIL: %0d mismatches", errors);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  task automatic setup_channels();
+    cfg = '0;
+    for (int k = 0; k < $bits(sal_cfg_t) / 32 + 1; k++) begin
+      cfg = (cfg << 32) | sal_cfg_t'($urandom());
+    end
+    cfg.glb.agc_target = ($urandom_range(1) == 0) ? AGC_TARGET_W'(320000) :
+        AGC_TARGET_W'($urandom_range(1 << 23, 1000));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      cfg.stat[c].agc_shift =
+          5'($urandom_range(4) == 0 ? $urandom_range(31) : $urandom_range(16, 6));
+      cfg.stat[c].tr_kp = 5'($urandom_range(3) == 0 ? $urandom_range(31) : $urandom_range(14, 4));
+      cfg.stat[c].tr_ki = 5'($urandom_range(3) == 0 ? $urandom_range(31) : $urandom_range(24, 10));
+      model[c] = new(
+          32'(cfg.glb.agc_target),
+          32'(cfg.stat[c].agc_shift),
+          32'(cfg.stat[c].tr_kp),
+          32'(cfg.stat[c].tr_ki)
+      );
+      amplitude[c] = real'($urandom_range(20000, 300));
+      noise[c] = amplitude[c] * real'($urandom_range(30)) / 100.0;
+      levels[c] = 2 * $urandom_range(8, 1);
+      arrival_permille[c] = $urandom_range(80, 10);
+      symbol_i[c] = random_level(levels[c]);
+      symbol_q[c] = random_level(levels[c]);
+      on_time_next[c] = 1'b1;
+    end
+  endtask
+
+  // ==========================================================================
+  // One cycle of the testbench, run in the low clock phase
+  // ==========================================================================
+  // Registered DUT outputs are read first, then the inputs of this cycle are
+  // driven, then the request of this cycle is read.
+  task automatic run_cycle(input bit arrivals, input bit fill_all);
+    int unsigned ready         [$];
+    int unsigned pop_channel;
+    chan_t       reset_channel;
+    bit          reset_now;
+
+    // Pair popped in the previous cycle
+    if (pair_due) begin
+      if (t2_pair.older !== pair_expected[0] || t2_pair.newer !== pair_expected[1]) begin
+        fail_case($sformatf(
+                  "channel %0d pair %0d expected (%0d,%0d) (%0d,%0d) got (%0d,%0d) (%0d,%0d)",
+                  pair_channel,
+                  pairs_checked[pair_channel],
+                  pair_expected[0].i,
+                  pair_expected[0].q,
+                  pair_expected[1].i,
+                  pair_expected[1].q,
+                  t2_pair.older.i,
+                  t2_pair.older.q,
+                  t2_pair.newer.i,
+                  t2_pair.newer.q
+                  ));
+      end
+      pairs_checked[pair_channel]++;
+    end
+
+    // Occupancy never exceeds the FIFO or what the model has released
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (int'(t2_count[c]) > T2_FIFO_DEPTH || int'(t2_count[c]) > expected[c].size()) begin
+        fail_case($sformatf(
+                  "channel %0d t2_count %0d with %0d model outputs outstanding",
+                  c,
+                  t2_count[c],
+                  expected[c].size()
+                  ));
+      end
+      if (int'(t2_count[c]) == T2_FIFO_DEPTH) begin
+        full_fifo_cycles++;
+      end
+    end
+
+    // Per-channel reset: gen advances at the end of the reset cycle
+    chan_ctl.gen = chan_ctl.gen;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (chan_ctl.chan_reset[c]) begin
+        chan_ctl.gen[c] = chan_ctl.gen[c] + 1'b1;
+        if (t2_count[c] != 0) begin
+          fail_case($sformatf("channel %0d t2_count %0d after its reset", c, t2_count[c]));
+        end
+      end
+    end
+    chan_ctl.chan_reset = '0;
+    reset_now = 1'b0;
+    reset_channel = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (reset_armed[c] && reset_at[c] == cycle && !reset_now) begin
+        reset_now = 1'b1;
+        reset_channel = chan_t'(c);
+        reset_armed[c] = 1'b0;
+      end
+    end
+    if (resets_enabled && !reset_now && $urandom_range(1999) == 0) begin
+      reset_now = 1'b1;
+      reset_channel = chan_t'($urandom_range(NUM_CHANNELS - 1));
+    end
+    if (reset_now) begin
+      chan_ctl.chan_reset[reset_channel] = 1'b1;
+      ingress[reset_channel].delete();
+      expected[reset_channel].delete();
+      model[reset_channel].reset();
+      reset_count++;
+    end
+
+    // Ingress outputs of this cycle
+    avail = avail_next;
+    sample_rsp.valid = response_pipe[SAMPLE_RD_LATENCY-1].valid;
+    sample_rsp.sample = response_pipe[SAMPLE_RD_LATENCY-1].valid
+                      ? response_pipe[SAMPLE_RD_LATENCY-1].sample : sample_t'($urandom());
+    for (int k = SAMPLE_RD_LATENCY - 1; k > 0; k--) begin
+      response_pipe[k] = response_pipe[k-1];
+    end
+    response_pipe[0].valid = 1'b0;
+
+    // Consumer pops one pair of a channel it is not stalling
+    t2_pop = '{valid: 1'b0, channel: '0};
+    pair_due = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (t2_count[c] >= 2 && stall_until[c] <= cycle && !chan_ctl.chan_reset[c]) begin
+        ready.push_back(c);
+      end
+      if (stall_until[c] <= cycle && $urandom_range(2999) == 0 && !fill_all) begin
+        stall_until[c] = cycle + $urandom_range(300, 20);
+      end
+    end
+    if (ready.size() != 0 && (fill_all || $urandom_range(99) < 60)) begin
+      pop_channel = ready[$urandom_range(ready.size()-1)];
+      t2_pop = '{valid: 1'b1, channel: chan_t'(pop_channel)};
+      if (expected[pop_channel].size() < 2) begin
+        fail_case($sformatf(
+                  "channel %0d t2_count %0d but the model holds %0d outputs",
+                  pop_channel,
+                  t2_count[pop_channel],
+                  expected[pop_channel].size()
+                  ));
+        pair_expected[0] = 'x;
+        pair_expected[1] = 'x;
+      end else begin
+        pair_expected[0] = expected[pop_channel].pop_front();
+        pair_expected[1] = expected[pop_channel].pop_front();
+      end
+      pair_due = 1'b1;
+      pair_channel = chan_t'(pop_channel);
+    end
+
+    // Arrivals, at most one per cycle like the sample port
+    if (arrivals) begin
+      chan_t channel;
+      channel = chan_t'($urandom_range(NUM_CHANNELS - 1));
+      if ($urandom_range(
+              999
+          ) < arrival_permille[channel] * NUM_CHANNELS / 2 && !chan_ctl.chan_reset[channel]) begin
+        arrive(channel);
+      end
+    end
+    if (fill_all) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        while (ingress[c].size() < BACKLOG_FILL) begin
+          arrive(chan_t'(c));
+        end
+      end
+    end
+
+    // Request of this cycle
+    #1;
+    if (sample_req.valid) begin
+      int unsigned channel;
+      queued_t     entry;
+      channel = int'(sample_req.channel);
+      if (!avail[channel]) begin
+        fail_case($sformatf("channel %0d sample_req without avail", channel));
+      end
+      if (chan_ctl.chan_reset[channel]) begin
+        fail_case($sformatf("channel %0d sample_req in its reset cycle", channel));
+      end
+      if (ingress[channel].size() == 0) begin
+        fail_case($sformatf("channel %0d sample_req with an empty partition", channel));
+        entry.sample  = '0;
+        entry.outputs = 0;
+      end else begin
+        entry = ingress[channel].pop_front();
+      end
+      response_pipe[0] = '{valid: 1'b1, sample : entry.sample};
+      if (measuring) begin
+        passes[channel] += (entry.outputs == 2) ? 2 : 1;
+      end
+
+      // Reset of this channel at a random offset into the pass just started
+      if (resets_enabled && !reset_armed[channel] && $urandom_range(99) < 3) begin
+        reset_armed[channel] = 1'b1;
+        reset_at[channel] = cycle + $urandom_range(RESET_OFFSET_MAX, 1);
+        reset_in_pass++;
+      end
+    end
+
+    // Registered availability, driven in the next cycle
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      avail_next[c] = ingress[c].size() != 0;
+    end
+    @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+  initial begin
+    int unsigned seed;
+    int unsigned passes_min;
+    int unsigned total_pairs;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("seed %0d", seed);
+
+    setup_channels();
+    chan_ctl = '{active: '1, chan_reset: '0, gen: '0};
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      chan_ctl.gen[c] = gen_t'($urandom());
+    end
+    avail = '0;
+    avail_next = '0;
+    sample_rsp = '0;
+    t2_pop = '0;
+    pair_due = 1'b0;
+    measuring = 1'b0;
+    for (int k = 0; k < SAMPLE_RD_LATENCY; k++) begin
+      response_pipe[k].valid = 1'b0;
+    end
+
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Random rates, random consumer and per-channel resets
+    resets_enabled = 1'b1;
+    repeat (RANDOM_CYCLES) run_cycle(1'b1, 1'b0);
+
+    // Every channel backlogged: no resets, an eager consumer, then measure
+    resets_enabled = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      reset_armed[c] = 1'b0;
+      stall_until[c] = 0;
+    end
+    repeat (BACKLOG_SETTLE) run_cycle(1'b0, 1'b1);
+    measuring = 1'b1;
+    repeat (BACKLOG_CYCLES) run_cycle(1'b0, 1'b1);
+    measuring = 1'b0;
+
+    // Random traffic again, then drain
+    resets_enabled = 1'b1;
+    repeat (RANDOM_CYCLES) run_cycle(1'b1, 1'b0);
+    resets_enabled = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      reset_armed[c] = 1'b0;
+      stall_until[c] = 0;
+    end
+    repeat (DRAIN_CYCLES) run_cycle(1'b0, 1'b0);
+
+    // Everything the model released was produced, and nothing else
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (ingress[c].size() != 0 || int'(t2_count[c]) != expected[c].size()
+          || expected[c].size() >= 2) begin
+        fail_case($sformatf(
+                  "channel %0d after drain: %0d samples left, t2_count %0d, model %0d",
+                  c,
+                  ingress[c].size(),
+                  t2_count[c],
+                  expected[c].size()
+                  ));
+      end
+    end
+
+    // Service with every channel backlogged
+    passes_min  = '1;
+    total_pairs = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      total_pairs += pairs_checked[c];
+      if (passes[c] < passes_min) begin
+        passes_min = passes[c];
+      end
+    end
+    $display("backlog: %0d cycles, passes per channel min %0d, mean interval %0.2f max %0.2f",
+             BACKLOG_CYCLES, passes_min, real'(BACKLOG_CYCLES * NUM_CHANNELS) / real'(passes.sum()),
+             real'(BACKLOG_CYCLES) / real'(passes_min));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      // Allow one pass at each end of the window
+      if (passes[c] + 2 < BACKLOG_CYCLES / PASS_INTERVAL) begin
+        fail_case(
+            $sformatf(
+            "channel %0d served %0d times in %0d backlogged cycles", c, passes[c], BACKLOG_CYCLES));
+      end
+    end
+
+    $display("pairs checked %0d, resets %0d (%0d timed into a pass)", total_pairs, reset_count,
+             reset_in_pass);
+    $display("samples with no output %0d, with two outputs %0d", zero_output_samples,
+             two_output_samples);
+    $display("channel-cycles with a full T/2 FIFO %0d", full_fifo_cycles);
+    if (reset_in_pass == 0 || two_output_samples == 0 || zero_output_samples == 0
+        || full_fifo_cycles == 0) begin
+      $fatal(1, "FAIL: stimulus missed a case");
+    end
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d mismatches", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
