@@ -18,7 +18,7 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # Expands a list of sources, passing .f file lists with -f
 file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
-.PHONY: all lint elab test synth format format-check clean FORCE
+.PHONY: all lint elab test mutants synth format format-check clean FORCE
 
 all: lint test elab
 
@@ -241,6 +241,25 @@ $(BUILD_DIR)/%/status: FORCE
 	echo "[test] $*: $$(cat $@)"
 
 FORCE:
+
+# ============================================================================
+# Mutants
+# ============================================================================
+# Every row of the mutant table that names a test is applied to its own copy
+# of rtl/ and run against that test, which must fail on it.
+MUTANT_TABLE = dv/mutants/mutants.tsv
+
+mutants:
+	@test -f $(MUTANT_TABLE) || { echo "mutants: no $(MUTANT_TABLE)"; exit 1; }
+	@run=0; failed=0; \
+	for id in $$(awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$7 != "tbd" { print $$1 }' $(MUTANT_TABLE)); do \
+	  result=$$(BUILD_DIR=$(BUILD_DIR) dv/mutants/sal_mutants.sh run $$id); \
+	  echo "[mutant] $$id: $$result"; \
+	  run=$$((run + 1)); \
+	  [ "$$result" = killed ] || failed=$$((failed + 1)); \
+	done; \
+	echo "mutants: $$((run - failed)) killed, $$failed not killed, $$run run"; \
+	[ $$failed -eq 0 ]
 
 # ============================================================================
 # Synthesis

@@ -245,8 +245,10 @@ writes nothing and pushes nothing.
 
 A channel is eligible when it is active and not in reset, has at least two T/2
 samples, has an output credit, is not in flight and holds at least one rate
-credit. Each cycle its rate credit grows by ``rate + (rate >> 3)`` and is
-capped at four symbols. A pick charges one symbol. The round-robin order passes
+credit. Each cycle an active channel's rate credit grows by
+``rate + (rate >> 3)`` and is capped at four symbols, and a pick in the same
+cycle then charges one symbol. The credit of a channel that is not active, or
+is in its reset cycle, is zero. The round-robin order passes
 an eligible channel over at most once per other channel, so its slot starts
 within 15 slots of its becoming eligible plus the slot alignment and prefetch,
 at most 53 cycles against the limit of 64.

@@ -52,30 +52,30 @@ module sal_demod
   // --------------------------------------------------------------------------
   // Unit interconnect
   // --------------------------------------------------------------------------
-  sal_cfg_t                                       cfg;
-  chan_ctl_t                                      chan_ctl;
+  sal_cfg_t                                           cfg;
+  chan_ctl_t                                          chan_ctl;
 
-  sample_req_t                                    sample_req;
-  sample_rsp_t                                    sample_rsp;
-  logic            [NUM_CHANNELS-1:0]             avail;
-  logic            [NUM_CHANNELS-1:0]             fill_high;
-  ingress_events_t                                ingress_events;
+  sample_req_t                                        sample_req;
+  sample_rsp_t                                        sample_rsp;
+  logic            [NUM_CHANNELS-1:0]                 avail;
+  logic            [NUM_CHANNELS-1:0]                 fill_high;
+  ingress_events_t                                    ingress_events;
 
   logic            [NUM_CHANNELS-1:0][T2_COUNT_W-1:0] t2_count;
-  t2_pop_req_t                                    t2_pop;
-  t2_pair_t                                       t2_pair;
+  t2_pop_req_t                                        t2_pop;
+  t2_pair_t                                           t2_pair;
 
-  logic            [NUM_CHANNELS-1:0]             out_credit;
-  logic            [NUM_CHANNELS-1:0]             in_flight;
-  pick_t                                          pick;
-  pick_ctl_t                                      pick_ctl;
+  logic            [NUM_CHANNELS-1:0]                 out_credit;
+  logic            [NUM_CHANNELS-1:0]                 in_flight;
+  pick_t                                              pick;
+  pick_ctl_t                                          pick_ctl;
 
-  slot_t                                          slot;
-  row_rd_t                                        row_rd;
-  row_wb_t                                        row_wb;
-  filter_rsp_t                                    filter_rsp;
-  retire_t                                        retire;
-  egress_events_t                                 egress_events;
+  slot_t                                              slot;
+  row_rd_t                                            row_rd;
+  row_wb_t                                            row_wb;
+  filter_rsp_t                                        filter_rsp;
+  retire_t                                            retire;
+  egress_events_t                                     egress_events;
 
   // --------------------------------------------------------------------------
   // Control
@@ -267,10 +267,12 @@ module sal_demod
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     retire.valid |-> in_flight[retire.channel]);
 
-  // ports accept nothing while the logic behind them is in reset
+  // ports accept nothing while the logic behind them is in reset; flops start
+  // random until their first edge in reset, so one full cycle is awaited
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_sync_n |-> !s_axis_tready && !m_axis_tvalid
-    && !credit_ready && !pready);
+  assert property (@(posedge clk) !rst_sync_n && $past(
+      !rst_sync_n
+  ) |-> !s_axis_tready && !m_axis_tvalid && !credit_ready && !pready);
 `endif
 
 endmodule

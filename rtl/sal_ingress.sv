@@ -288,8 +288,10 @@ module sal_ingress
                    sample_req.valid |-> read_sum < count_t'(read_base) + read_size
                    && read_sum < count_t'(SAMPLE_RAM_DEPTH));
 
+  // Flops start from random values until the first edge in reset, so the
+  // check waits for one full cycle of reset.
   tready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axis_tready);
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assertions
     occupancy_within_size :

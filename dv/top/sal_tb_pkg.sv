@@ -1,0 +1,607 @@
+// ============================================================================
+// sal_tb_pkg.sv: top-level testbench source, sink and scoreboard
+// ============================================================================
+
+// The classes share this file, and register words are read field by field.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+package sal_tb_pkg;
+
+  import sal_pkg::*;
+  import sal_model_pkg::*;
+
+  // ==========================================================================
+  // Clock, registers and reset values
+  // ==========================================================================
+  localparam real CLOCK_HZ = 333.333e6;
+  localparam real RATE_SCALE = 1048576.0;  // 2^RATE_FRAC_W
+  localparam real PACE_SCALE = 4294967296.0;
+  localparam longint unsigned PACE_ONE = 64'd1 << 32;
+
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_ENABLE = 12'h004;
+  localparam logic [11:0] REG_ADMIT_ERR = 12'h02C;
+  localparam logic [11:0] REG_PART_ERR = 12'h030;
+  localparam logic [11:0] REG_CHAN_BASE = 12'h100;
+  localparam logic [11:0] REG_CHAN_STRIDE = 12'h040;
+  localparam logic [11:0] REG_CFG0 = 12'h00;
+  localparam logic [11:0] REG_CFG1 = 12'h04;
+  localparam logic [11:0] REG_CFG2 = 12'h08;
+  localparam logic [11:0] REG_ACTIVE0 = 12'h0C;
+  localparam logic [11:0] REG_PART = 12'h18;
+  localparam logic [11:0] REG_FRONT = 12'h1C;
+  localparam logic [11:0] REG_CNT_OVERFLOW = 12'h20;
+  localparam logic [11:0] REG_CNT_DISCARD = 12'h24;
+  localparam logic [11:0] REG_CNT_DROP = 12'h28;
+
+  localparam logic [31:0] ID_VALUE = 32'h5A1D_0100;
+  localparam logic [31:0] CFG0_RESET = 32'h0121_0000;
+  localparam logic [31:0] CFG1_RESET = 32'h0600_100E;
+  localparam logic [31:0] CFG2_RESET = 32'h0000_0802;
+  localparam logic [31:0] FRONT_RESET = 32'h0010_080E;
+  localparam int unsigned PART_SIZE_RESET = 128;
+
+  localparam int unsigned SINK_PLACES = 4;
+  localparam int unsigned MAX_MISMATCHES = 5;
+
+  function automatic logic [11:0] chan_reg(input int unsigned channel, input logic [11:0] offset);
+    return REG_CHAN_BASE + 12'(channel) * REG_CHAN_STRIDE + offset;
+  endfunction
+
+  function automatic global_cfg_t global_reset();
+    global_cfg_t glb;
+    glb.agc_target = AGC_TARGET_W'(320000);
+    glb.lock_var = 24'd2048;
+    glb.unlock_var = 26'd32768;
+    glb.lock_pwr = 28'd65536;
+    glb.unlock_pwr = 30'd1048576;
+    glb.plateau_shift = 4'd4;
+    glb.sat_limit = 16'd64;
+    glb.acq_timeout = 8'h20;
+    glb.block_timeout = 16'd1024;
+    return glb;
+  endfunction
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  // Each component owns a stream, so its choices do not depend on the order
+  // in which processes run.
+  class sal_random;
+
+    longint unsigned state;
+
+    function new(input longint unsigned seed);
+      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    function int unsigned below(input int unsigned limit);
+      return next() % limit;
+    endfunction
+
+    function bit chance(input int unsigned percent);
+      return below(100) < percent;
+    endfunction
+
+    function bit chance_permille(input int unsigned permille);
+      return below(1000) < permille;
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // One channel of stimulus and its register set
+  // ==========================================================================
+  class sal_stim_channel;
+
+    int unsigned channel;
+    real symbol_rate_hz;
+    int unsigned constellation;
+    logic [31:0] samples[$];
+
+    logic [31:0] cfg0;
+    logic [31:0] cfg1;
+    logic [31:0] cfg2;
+    logic [31:0] part;
+    logic [31:0] front;
+
+    function new(input int unsigned new_channel);
+      channel = new_channel;
+      symbol_rate_hz = 0.0;
+      constellation = 0;
+    endfunction
+
+    // Reads one chNN_samples.hex file, returns 0 when it does not exist
+    function bit load(input string path);
+      int handle;
+      string line;
+      string key;
+      string value;
+      logic [31:0] word;
+
+      handle = $fopen(path, "r");
+      if (handle == 0) begin
+        return 1'b0;
+      end
+      forever begin
+        if ($fgets(line, handle) == 0) begin
+          break;
+        end
+        if (line.len() == 0) begin
+          continue;
+        end
+        if (line[0] == "#") begin
+          if ($sscanf(line, "# %s %s", key, value) == 2) begin
+            if (key == "symbol_rate_hz") begin
+              symbol_rate_hz = value.atoreal();
+            end else if (key == "constellation") begin
+              constellation = value.atoi();
+            end
+          end
+        end else if ($sscanf(line, "%h", word) == 1) begin
+          samples.push_back(word);
+        end
+      end
+      $fclose(handle);
+
+      if (symbol_rate_hz <= 0.0 || qam_code() < 0 || samples.size() == 0) begin
+        $fatal(1, "FAIL: %s has no usable rate, constellation or samples", path);
+      end
+      set_registers();
+      return 1'b1;
+    endfunction
+
+    function int qam_code();
+      case (constellation)
+        16: return int'(QAM16);
+        32: return int'(QAM32);
+        64: return int'(QAM64);
+        128: return int'(QAM128);
+        256: return int'(QAM256);
+        default: return -1;
+      endcase
+    endfunction
+
+    // Truncated, because rounding lifts 8 Msym/s above RATE_MAX
+    function logic [RATE_W-1:0] rate_code();
+      return RATE_W'($rtoi($floor(symbol_rate_hz / CLOCK_HZ * RATE_SCALE)));
+    endfunction
+
+    function void set_registers();
+      cfg0 = CFG0_RESET;
+      cfg0[15:0] = rate_code();
+      cfg0[18:16] = 3'(qam_code());
+      cfg0[21:20] = 2'(LOOP_AUTO);
+      cfg0[24] = 1'b1;
+      cfg1 = CFG1_RESET;
+      cfg2 = CFG2_RESET;
+      part = {16'(PART_SIZE_RESET), 16'(PART_SIZE_RESET * channel)};
+      front = FRONT_RESET;
+    endfunction
+
+    function chan_cfg_t chan_cfg();
+      chan_cfg_t cfg;
+      cfg.rate = cfg0[15:0];
+      cfg.qam = qam_e'(cfg0[18:16]);
+      cfg.loop_mode = loop_mode_e'(cfg0[21:20]);
+      cfg.auto_reacq = cfg0[24];
+      cfg.mu_acq = cfg1[4:0];
+      cfg.mu_trk = cfg1[12:8];
+      cfg.leak = cfg1[19:16];
+      cfg.ref_tap = cfg1[24+:TAP_IDX_W];
+      cfg.loop_kp = cfg2[3:0];
+      cfg.loop_ki = cfg2[12:8];
+      return cfg;
+    endfunction
+
+    function chan_static_t chan_static();
+      chan_static_t stat;
+      stat.part_base = part[SAMPLE_ADDR_W-1:0];
+      stat.part_size = part[16+:PART_SIZE_W];
+      stat.agc_shift = front[4:0];
+      stat.tr_kp = front[12:8];
+      stat.tr_ki = front[20:16];
+      return stat;
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // Sample source
+  // ==========================================================================
+  // Every channel is paced at twice its symbol rate by a 32-bit fractional
+  // accumulator. Due samples are merged one per cycle in round-robin order,
+  // and a presented beat is held until the block accepts it.
+  class sal_source;
+
+    sal_stim_channel stim[NUM_CHANNELS];
+    longint unsigned phase[NUM_CHANNELS];
+    longint unsigned step[NUM_CHANNELS];
+    int unsigned due[NUM_CHANNELS];
+    int unsigned next_sample[NUM_CHANNELS];
+    int unsigned pointer;
+    bit running;
+
+    bit holding;
+    chan_t hold_channel;
+    logic [31:0] hold_data;
+    longint unsigned accepted_count;
+
+    function new();
+      pointer = 0;
+      running = 1'b0;
+      holding = 1'b0;
+      accepted_count = 0;
+    endfunction
+
+    function void add(input sal_stim_channel channel_stim, input sal_random rng);
+      int unsigned c;
+      c = channel_stim.channel;
+      stim[c] = channel_stim;
+      step[c] = longint'(2.0 * channel_stim.symbol_rate_hz / CLOCK_HZ * PACE_SCALE + 0.5);
+      phase[c] = longint'(rng.next());
+      due[c] = 0;
+      next_sample[c] = 0;
+    endfunction
+
+    function void start();
+      running = 1'b1;
+    endfunction
+
+    function void tick();
+      if (!running) begin
+        return;
+      end
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (stim[c] != null && next_sample[c] + due[c] < stim[c].samples.size()) begin
+          phase[c] += step[c];
+          if (phase[c] >= PACE_ONE) begin
+            phase[c] -= PACE_ONE;
+            due[c]++;
+          end
+        end
+      end
+    endfunction
+
+    function bit present(output chan_t channel, output logic [31:0] data);
+      int unsigned c;
+      if (!holding) begin
+        for (int unsigned offset = 0; offset < NUM_CHANNELS; offset++) begin
+          c = (pointer + offset) % NUM_CHANNELS;
+          if (due[c] > 0) begin
+            due[c]--;
+            holding = 1'b1;
+            hold_channel = chan_t'(c);
+            hold_data = stim[c].samples[next_sample[c]];
+            next_sample[c]++;
+            pointer = (c + 1) % NUM_CHANNELS;
+            break;
+          end
+        end
+      end
+      channel = hold_channel;
+      data = hold_data;
+      return holding;
+    endfunction
+
+    function void accepted();
+      holding = 1'b0;
+      accepted_count++;
+    endfunction
+
+    function bit done();
+      if (holding) begin
+        return 1'b0;
+      end
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (stim[c] != null && next_sample[c] < stim[c].samples.size()) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // Sink (FEC bank)
+  // ==========================================================================
+  // Each channel has SINK_PLACES places, each free, granted to the block as a
+  // credit, or holding a symbol. Symbols are consumed at random times, and a
+  // consumer can stall for a while to throttle the credits.
+  class sal_sink;
+
+    sal_random rng;
+    int unsigned ready_percent;
+    int unsigned consume_percent;
+    int unsigned stall_permille;
+    int unsigned stall_min;
+    int unsigned stall_max;
+    int unsigned credit_gap_percent;
+
+    int unsigned free_places[NUM_CHANNELS];
+    int unsigned granted[NUM_CHANNELS];
+    int unsigned occupied[NUM_CHANNELS];
+    int unsigned stall[NUM_CHANNELS];
+    bit in_restart;
+    int unsigned pointer;
+
+    bit offering;
+    chan_t offer_channel;
+
+    longint unsigned beats;
+    longint unsigned credits;
+    longint unsigned stalls;
+    longint unsigned no_credit_run[NUM_CHANNELS];
+    longint unsigned no_credit_max;
+
+    function new(input sal_random new_rng);
+      rng = new_rng;
+      ready_percent = 75;
+      consume_percent = 25;
+      stall_permille = 0;
+      stall_min = 100;
+      stall_max = 400;
+      credit_gap_percent = 0;
+      pointer = 0;
+      offering = 1'b0;
+      in_restart = 1'b1;
+      beats = 0;
+      credits = 0;
+      stalls = 0;
+      no_credit_max = 0;
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        free_places[c] = SINK_PLACES;
+        granted[c] = 0;
+        occupied[c] = 0;
+        stall[c] = 0;
+        no_credit_run[c] = 0;
+      end
+    endfunction
+
+    // While credit_restart is high the block holds no credits, so every place
+    // not holding a symbol is free again.
+    function void restart(input bit credit_restart);
+      in_restart = credit_restart;
+      if (credit_restart) begin
+        offering = 1'b0;
+        for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+          granted[c] = 0;
+          free_places[c] = SINK_PLACES - occupied[c];
+        end
+      end
+    endfunction
+
+    // Returns 0 when the block sent without a credit
+    function bit take_beat(input chan_t channel);
+      if (granted[channel] == 0) begin
+        return 1'b0;
+      end
+      granted[channel]--;
+      occupied[channel]++;
+      beats++;
+      return 1'b1;
+    endfunction
+
+    function void take_credit(input chan_t channel);
+      free_places[channel]--;
+      granted[channel]++;
+      offering = 1'b0;
+      credits++;
+    endfunction
+
+    function void consume();
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        no_credit_run[c] = granted[c] == 0 ? no_credit_run[c] + 1 : 0;
+        if (no_credit_run[c] > no_credit_max) begin
+          no_credit_max = no_credit_run[c];
+        end
+        if (stall[c] > 0) begin
+          stall[c]--;
+        end else if (stall_permille > 0 && rng.chance_permille(stall_permille)) begin
+          stall[c] = stall_min + rng.below(stall_max - stall_min + 1);
+          stalls++;
+        end else if (occupied[c] > 0 && rng.chance(consume_percent)) begin
+          occupied[c]--;
+          free_places[c]++;
+        end
+      end
+    endfunction
+
+    function bit tready();
+      return rng.chance(ready_percent);
+    endfunction
+
+    // A presented credit is held until it transfers
+    function bit credit(output chan_t channel);
+      int unsigned c;
+      if (!offering && !in_restart && !rng.chance(credit_gap_percent)) begin
+        for (int unsigned offset = 0; offset < NUM_CHANNELS; offset++) begin
+          c = (pointer + offset) % NUM_CHANNELS;
+          if (free_places[c] > 0) begin
+            offering = 1'b1;
+            offer_channel = chan_t'(c);
+            pointer = (c + 1) % NUM_CHANNELS;
+            break;
+          end
+        end
+      end
+      channel = offer_channel;
+      return offering;
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  class sal_scoreboard;
+
+    string test_name;
+    int unsigned seed;
+    sal_sink sink;
+    sal_chan_model model[NUM_CHANNELS];
+    symbol_t expected[NUM_CHANNELS][$];
+    longint unsigned sample_cycle[NUM_CHANNELS][$];
+    longint unsigned produced[NUM_CHANNELS];
+    longint unsigned received[NUM_CHANNELS];
+    longint unsigned samples[NUM_CHANNELS];
+    int dump[NUM_CHANNELS];
+    int unsigned mismatches;
+
+    longint unsigned backlog_max[NUM_CHANNELS];
+    longint unsigned latency_max[NUM_CHANNELS];
+    longint unsigned latency_sum[NUM_CHANNELS];
+
+    function new(input string new_test_name, input int unsigned new_seed, input sal_sink new_sink);
+      test_name = new_test_name;
+      seed = new_seed;
+      sink = new_sink;
+      mismatches = 0;
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        dump[c] = 0;
+        produced[c] = 0;
+        received[c] = 0;
+        samples[c] = 0;
+        backlog_max[c] = 0;
+        latency_max[c] = 0;
+        latency_sum[c] = 0;
+      end
+    endfunction
+
+    // The model applies the channel's configuration and a full initialization
+    // at its symbol 0, as the enable does at the first pick.
+    function void add_channel(input sal_stim_channel stim, input global_cfg_t glb);
+      int unsigned c;
+      c = stim.channel;
+      model[c] = new(stim.chan_static(), glb, stim.chan_cfg());
+      model[c].apply_cfg(stim.chan_cfg());
+      model[c].apply_init(INIT_FULL);
+    endfunction
+
+    function void open_dump(input int unsigned channel, input string path);
+      dump[channel] = $fopen(path, "w");
+      if (dump[channel] == 0) begin
+        $fatal(1, "FAIL: cannot write %s", path);
+      end
+    endfunction
+
+    function void close_dumps();
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (dump[c] != 0) begin
+          $fclose(dump[c]);
+          dump[c] = 0;
+        end
+      end
+    endfunction
+
+    function void report(input chan_t channel, input longint unsigned index, input string field,
+                         input longint expected_value, input longint got_value);
+      if (mismatches == 0) begin
+        $display("CONTEXT channel %0d backlog %0d symbols, sink holds %0d and granted %0d",
+                 channel, expected[channel].size(), sink.occupied[channel], sink.granted[channel]);
+      end
+      $display("MISMATCH test %s seed %0d channel %0d symbol %0d field %s expected %0d got %0d",
+               test_name, seed, channel, index, field, expected_value, got_value);
+      mismatches++;
+      if (mismatches >= MAX_MISMATCHES) begin
+        $fatal(1, "FAIL: %0d mismatches", mismatches);
+      end
+    endfunction
+
+    function void add_sample(input chan_t channel, input logic [31:0] data,
+                             input longint unsigned cycle);
+      sal_eng_result_t results[$];
+      if (model[channel] == null) begin
+        $fatal(1, "FAIL: sample accepted for unconfigured channel %0d", channel);
+      end
+      model[channel].push_sample(int'($signed(data[15:0])), int'($signed(data[31:16])), results);
+      samples[channel]++;
+      foreach (results[k]) begin
+        expected[channel].push_back(results[k].symbol);
+        sample_cycle[channel].push_back(cycle);
+        produced[channel]++;
+      end
+      if (64'(expected[channel].size()) > backlog_max[channel]) begin
+        backlog_max[channel] = 64'(expected[channel].size());
+      end
+    endfunction
+
+    function void check_beat(input chan_t channel, input logic [31:0] data, input logic user,
+                             input longint unsigned cycle);
+      symbol_t want;
+      symbol_t got;
+      longint unsigned index;
+      longint unsigned latency;
+
+      index = received[channel];
+      received[channel]++;
+      got = {user, data};
+      if (dump[channel] != 0) begin
+        $fdisplay(dump[channel], "%08h %0d", data, user);
+      end
+      if (model[channel] == null) begin
+        report(channel, index, "tdest", -1, longint'(channel));
+        return;
+      end
+      if (expected[channel].size() == 0) begin
+        report(channel, index, "count", longint'(produced[channel]), longint'(index + 1));
+        return;
+      end
+
+      want = expected[channel].pop_front();
+      latency = cycle - sample_cycle[channel].pop_front();
+      latency_sum[channel] += latency;
+      if (latency > latency_max[channel]) begin
+        latency_max[channel] = latency;
+      end
+
+      if (got.hard_i != want.hard_i) begin
+        report(channel, index, "hard_i", longint'(want.hard_i), longint'(got.hard_i));
+      end
+      if (got.hard_q != want.hard_q) begin
+        report(channel, index, "hard_q", longint'(want.hard_q), longint'(got.hard_q));
+      end
+      if (got.soft_i != want.soft_i) begin
+        report(channel, index, "soft_i", longint'(want.soft_i), longint'(got.soft_i));
+      end
+      if (got.soft_q != want.soft_q) begin
+        report(channel, index, "soft_q", longint'(want.soft_q), longint'(got.soft_q));
+      end
+      if (got.lock != want.lock) begin
+        report(channel, index, "lock", longint'(want.lock), longint'(got.lock));
+      end
+    endfunction
+
+    function longint unsigned outstanding();
+      longint unsigned total;
+      total = 0;
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        total += 64'(expected[c].size());
+      end
+      return total;
+    endfunction
+
+    function void final_check();
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (model[c] != null && received[c] != produced[c]) begin
+          report(chan_t'(c), received[c], "count", longint'(produced[c]), longint'(received[c]));
+        end
+      end
+      if (mismatches != 0) begin
+        $fatal(1, "FAIL: %0d mismatches", mismatches);
+      end
+    endfunction
+
+  endclass
+
+endpackage
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on DECLFILENAME */
