@@ -1,0 +1,146 @@
+.. ============================================================================
+.. design_review.rst: faults found in review and what covers them
+.. ============================================================================
+
+===============================
+Salerno-DEMOD Design Review
+===============================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had no part in it,
+and a second set of cases was worked through the plan later. Each row below is
+a fault that the reviewers showed with a failing case, the fix now in the
+design and the test or run that covers it. A test marked *planned* is in the
+test plan of *Salerno-DEMOD Verification* but is not written yet.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A 72-degree false state formed during acquisition was declared only at
+       the acquisition timeout, at least 5,500 symbols after onset.
+     - high
+     - Plateau rule before lock and unlock rules in either mode; the timeout
+       is a backstop.
+     - ``top_false_lock`` (planned)
+   * - 2
+     - Near the capture bound the gain-one loop's standing rotation makes a
+       true lock and a 72-degree state look alike on decision-error power.
+     - high
+     - Lock in acquisition mode is qualified on the spread of the detector
+       output, in tracking mode on decision-error power.
+     - ``top_acquire`` (planned)
+   * - 3
+     - A lone backlogged channel was picked again before its first pick had
+       issued, and the pending update was applied twice.
+     - high
+     - A channel is in flight from its pick and its credits are charged at the
+       pick.
+     - ``sched_unit``, ``top_mix16`` (in-flight assertion in the scheduler and
+       the top level)
+   * - 4
+     - A per-channel reset regained output credit while its discarded symbols
+       still sat in a shared FIFO, overwriting another channel's symbol.
+     - high
+     - Per-channel two-entry queues, credit returned only as entries leave, and
+       a reset generation that drops the stale symbol.
+     - ``top_chan_reset`` (planned)
+   * - 5
+     - A held ``m_axis_tready`` stopped the engine and overflowed every
+       admitted partition.
+     - high
+     - Per-channel block timeout, after which a channel drops and counts its
+       own symbols.
+     - ``top_tready_stall`` (planned)
+   * - 6
+     - Growing an enabled channel's partition let it overwrite its neighbour.
+     - high
+     - Partition writes to an enabled channel are refused with ``pslverr``.
+     - ``top_partition_write`` (planned)
+   * - 7
+     - A front-end pass in flight wrote its state back over a per-channel
+       reset.
+     - medium
+     - Every pass carries the reset generation, and a stale pass writes
+       nothing.
+     - ``fe_unit`` (reset at random cycle offsets of passes)
+   * - 8
+     - A commit arriving between pick and issue applied the new rate without
+       the new constellation.
+     - medium
+     - Enable, reset, reacquire and commit are sampled once at the pick and
+       travel with the slot.
+     - ``top_commit_sweep`` (planned)
+   * - 9
+     - The engine cycle budget was undercounted and left out the prefetch.
+     - medium
+     - Revised budget of 33 cycles slot to slot, detector beside the flag step.
+     - ``sched_unit`` and ``top_mix16`` measure the turnaround; ``make synth``
+       times the design
+   * - 10
+     - A lone channel at 10 Msym/s passed admission but could not be turned
+       around fast enough.
+     - medium
+     - Admission refuses rates outside 0.5 to 8 Msym/s.
+     - ``top_admission`` (planned)
+   * - 11
+     - Lock qualified on two 256-symbol windows used 767 symbols of the
+       acquisition budget.
+     - medium
+     - Lock is qualified on 64-symbol windows.
+     - ``top_acquire`` (planned)
+   * - 12
+     - One pass per cycle cannot revisit sixteen busy channels in 14 cycles.
+     - medium
+     - The target is a pass latency of 14 cycles and a revisit of 16.
+     - ``fe_unit`` measures service with sixteen backlogged channels
+   * - 13
+     - The state array and ping-pong buffer exceed 4,096 bits and could be
+       inferred as memories.
+     - low
+     - Both are written as registers.
+     - ``make elab`` and ``make synth`` report no inferred memory
+   * - 14
+     - A sink returning credits at half the channel's rate never reaches the
+       block timeout, so the channel's partition overflows.
+     - high
+     - A channel whose queue is full while its partition is three quarters
+       full keeps its output credit, and the retiring symbol is dropped and
+       counted.
+     - ``top_slow_sink`` (planned)
+   * - 15
+     - After ``rst_n`` alone, the block and its sink disagree on the
+       outstanding sink credits.
+     - high
+     - ``credit_ready`` is low in reset and ``credit_restart`` asks the sink
+       to grant its free places again.
+     - ``top_mix16`` (credit restart at start-up); ``top_global_reset``
+       (planned)
+   * - 16
+     - A shadow write after an accepted commit reached the channel unchecked
+       and mixed with the committed values.
+     - high
+     - An accepted commit copies the whole shadow set into a pending set,
+       admission counts pending rates, and a second commit is refused while
+       one is pending.
+     - ``top_commit_sweep`` (planned)
+   * - 17
+     - A disabled and repartitioned channel kept its old pointers and wrote
+       into its neighbour's partition.
+     - high
+     - A disable performs the full per-channel reset.
+     - ``top_repartition`` (planned)
+   * - 18
+     - Leakage moved the taps while both stop-and-go flags were clear.
+     - medium
+     - Both flags are stored with the pending update, and neither the LMS term
+       nor the leakage is applied when both are clear.
+     - ``engine_unit`` (both-flags-clear symbols checked against the model)
