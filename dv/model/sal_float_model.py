@@ -83,6 +83,19 @@ class Config:
     plateau_shift: int = 4
     sat_limit:     int = 64
     acq_timeout:   int = 32
+    # study options; the defaults keep the documented behaviour
+    agc_fast_len:   int = 0      # raw samples after init that use agc_fast_shift
+    agc_fast_shift: int = 10
+    agc_preset:     int = 0      # raw samples whose mean power presets the gain (power of two)
+    eq_hold:        int = 0      # symbols after full init with no tap update
+    plateau_arm:    float = 0.0  # plateau rule armed once pwr256 <= this (0: always)
+    pull_var:       float = 0.0  # AUTO: switch to PI (not locked) when var64 <= this twice
+    pull_windows:   int = 0      # AUTO: switch to PI at the end of this 64-window (0: off)
+    acq_shift:      int = 0      # AUTO: gain-one loop step is E >>> acq_shift
+    acq_kp:         int = -1     # PI gains while tracking but not locked (-1: loop_kp/ki)
+    acq_ki:         int = -1
+    mu_pull:        int = -1     # tap step while tracking but not locked (-1: mu_acq)
+    auto_pi:        int = 0      # AUTO: PI loop (acq_kp/acq_ki) from initialization until lock
 
     @classmethod
     def from_registers(cls, cfg0=0x01210000, cfg1=0x0600100E, cfg2=0x00000802,
@@ -185,6 +198,11 @@ def nco_step(frac, step_adj):
 def front_end(samples, cfg, trace=None):
     """Turn raw samples into T/2 samples; returns the T/2 array."""
     gain = 1.0
+    if cfg.agc_preset:
+        head = samples[:cfg.agc_preset]
+        p = float(np.mean(head.real ** 2 + head.imag ** 2))
+        gain = 2.0 ** round(math.log2(math.sqrt(cfg.agc_target / p)))
+    count = 0
     hist = [0j, 0j, 0j, 0j]
     frac = 0.0
     need = 1
@@ -195,8 +213,10 @@ def front_end(samples, cfg, trace=None):
     step_adj = 0.0
     out = []
 
+    fast_cfg = dataclasses.replace(cfg, agc_shift=cfg.agc_fast_shift)
     for x in samples.tolist():
-        a, gain = agc_step(x, gain, cfg)
+        a, gain = agc_step(x, gain, fast_cfg if count < cfg.agc_fast_len else cfg)
+        count += 1
         hist = [a] + hist[:3]
         need -= 1
         while need == 0:
@@ -303,13 +323,15 @@ def arcsine_detector(zd, decision):
     return math.asin(max(min(u.imag / magnitude, 1.0), -1.0)) * ANGLE16 / TWO_PI
 
 
-def phase_loop(theta, integ, eps, pi_mode, cfg):
+def phase_loop(theta, integ, eps, pi_mode, cfg, acq_shift=0, kp=None, ki=None):
     """Gain-one or PI phase loop; angles in radians."""
     eps_rad = eps * TWO_PI / ANGLE16
     if not pi_mode:
-        return theta + eps_rad, integ
-    integ = integ + eps_rad * 2.0 ** -cfg.loop_ki
-    return theta + eps_rad * 2.0 ** -cfg.loop_kp + integ, integ
+        return theta + eps_rad * 2.0 ** -acq_shift, integ
+    kp = cfg.loop_kp if kp is None else kp
+    ki = cfg.loop_ki if ki is None else ki
+    integ = integ + eps_rad * 2.0 ** -ki
+    return theta + eps_rad * 2.0 ** -kp + integ, integ
 
 
 # ============================================================================
@@ -332,6 +354,10 @@ class LockState:
     bad_run:     int = 0
     acq_windows: int = 0
     seed:        float = 0.0
+    armed:       bool = False
+    pull_run:    int = 0
+    pull_now:    bool = False
+    windows64:   int = 0
 
 
 def lock_detector(st, eps, e, sat, flags, trk, cfg, report):
@@ -355,6 +381,14 @@ def lock_detector(st, eps, e, sat, flags, trk, cfg, report):
             st.lock_run = min(st.lock_run + 1, 2) if good else 0
             lock_now = st.lock_run == 2
         st.seed = mean * TWO_PI / ANGLE16
+        st.windows64 += 1
+        st.pull_now = False
+        if not trk and not st.locked:
+            if cfg.pull_var:
+                st.pull_run = min(st.pull_run + 1, 2) if var64 <= cfg.pull_var else 0
+                st.pull_now = st.pull_run == 2
+            if cfg.pull_windows and st.windows64 == cfg.pull_windows:
+                st.pull_now = True
         report.setdefault("var64", []).append(var64)
         report.setdefault("pwr64", []).append(st.pwr64)
         st.eps_sum = st.eps_sq_sum = st.pwr64 = 0.0
@@ -363,7 +397,10 @@ def lock_detector(st, eps, e, sat, flags, trk, cfg, report):
         if st.locked:
             bad = (st.pwr256 > cfg.unlock_pwr) if trk else (st.var_sum > cfg.unlock_var)
         else:
+            if not cfg.plateau_arm or st.pwr256 <= cfg.plateau_arm:
+                st.armed = True
             bad = st.pwr256 >= st.prev_pwr256 - math.floor(st.prev_pwr256 / 2 ** cfg.plateau_shift)
+            bad = bad and st.armed
             st.acq_windows = min(st.acq_windows + 1, 255)
         st.bad_run = min(st.bad_run + 1, 2) if bad else 0
         if st.bad_run == 2 or st.sat_sum > cfg.sat_limit:
@@ -407,6 +444,7 @@ def run_channel(t2, cfg, inject=None):
     pend_flags = 0
     pend_mu = cfg.mu_acq
     st = LockState()
+    st.tracking = bool(cfg.auto_pi and cfg.loop_mode == LOOP_AUTO)
     report = {}
     hard = np.zeros((num_symbols, 2), dtype=np.int64)
     lock = np.zeros(num_symbols, dtype=bool)
@@ -419,6 +457,7 @@ def run_channel(t2, cfg, inject=None):
     injected = []
     reacq = False
     inject = dict(inject or {})
+    acq_shift = cfg.acq_shift if cfg.loop_mode == LOOP_AUTO else 0
 
     for k in range(num_symbols):
         # reacquire after a declaration
@@ -428,6 +467,7 @@ def run_channel(t2, cfg, inject=None):
             pend_g = 0j
             pend_flags = 0
             st = LockState()
+            st.tracking = bool(cfg.auto_pi and cfg.loop_mode == LOOP_AUTO)
             reacq = False
 
         # fault injection relative to lock
@@ -440,7 +480,7 @@ def run_channel(t2, cfg, inject=None):
 
         # pending tap update
         sat = 0
-        if pend_flags:
+        if pend_flags and k >= cfg.eq_hold:
             taps, sat = tap_update(taps, delay, pend_g, pend_mu, cfg.leak)
 
         # filter
@@ -455,11 +495,16 @@ def run_channel(t2, cfg, inject=None):
         pend_g = g
         pend_flags = int(flag_i) + int(flag_q)
         pend_mu = cfg.mu_trk if st.locked else cfg.mu_acq
+        if not st.locked and st.tracking and cfg.mu_pull >= 0:
+            pend_mu = cfg.mu_pull
 
         # phase loop
         trk = cfg.loop_mode == LOOP_TRK or (cfg.loop_mode == LOOP_AUTO and st.tracking)
         eps = arcsine_detector(zd, decision)
-        theta, integ = phase_loop(theta, integ, eps, trk, cfg)
+        pulling = trk and not st.locked and cfg.loop_mode == LOOP_AUTO
+        kp = cfg.acq_kp if pulling and cfg.acq_kp >= 0 else None
+        ki = cfg.acq_ki if pulling and cfg.acq_ki >= 0 else None
+        theta, integ = phase_loop(theta, integ, eps, trk, cfg, acq_shift, kp, ki)
         theta = math.remainder(theta, TWO_PI)
 
         # lock detector
@@ -472,7 +517,12 @@ def run_channel(t2, cfg, inject=None):
             locks.append(k)
             if cfg.loop_mode == LOOP_AUTO and not st.tracking:
                 st.tracking = True
-                integ = st.seed
+                integ = st.seed * 2.0 ** -acq_shift
+        elif st.pull_now and cfg.loop_mode == LOOP_AUTO and not st.tracking:
+            st.tracking = True
+            st.pull_now = False
+            integ = st.seed * 2.0 ** -acq_shift
+            report.setdefault("pulls", []).append(k)
 
         hard[k] = (n_i, n_q)
         lock[k] = st.locked
