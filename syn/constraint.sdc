@@ -1,0 +1,37 @@
+# ============================================================================
+# constraint.sdc: timing constraints of sal_demod
+# ============================================================================
+
+current_design sal_demod
+
+# ASAP7 libraries use picoseconds
+set clk_period 3000
+
+# ============================================================================
+# Clock
+# ============================================================================
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# ============================================================================
+# Data ports
+# ============================================================================
+# Every data port connects to a register on clk outside the block. The
+# maximum of 600 ps, a fifth of the period, is left to that register and the
+# wire to it, and the minimum of 50 ps stands for the shortest external path,
+# so hold is also checked at the ports.
+set io_delay_max 600
+set io_delay_min 50
+
+set data_inputs [get_ports -filter "direction == input && name != clk && name != rst_n" *]
+set data_outputs [all_outputs]
+
+set_input_delay -clock clk -max $io_delay_max $data_inputs
+set_input_delay -clock clk -min $io_delay_min $data_inputs
+set_output_delay -clock clk -max $io_delay_max $data_outputs
+set_output_delay -clock clk -min $io_delay_min $data_outputs
+
+# ============================================================================
+# Exceptions
+# ============================================================================
+# rst_n is asynchronous, and the synchronizer releases the reset on clk
+set_false_path -from [get_ports rst_n] -to [get_cells u_reset_sync.*]
