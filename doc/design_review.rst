@@ -103,11 +103,11 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - The target is a pass latency of 14 cycles and a revisit of 16.
      - ``fe_unit`` measures service with sixteen backlogged channels
    * - 13
-     - The state array and ping-pong buffer exceed 4,096 bits and could be
-       inferred as memories.
+     - The state array and the context prefetch buffer exceed 4,096 bits
+       and could be inferred as memories.
      - low
      - Both are written as registers.
-     - ``make elab`` and ``make synth`` report no inferred memory
+     - ``make synth`` lists inferred memories; none is over 4,096 bits
    * - 14
      - A sink returning credits at half the channel's rate never reaches the
        block timeout, so the channel's partition overflows.

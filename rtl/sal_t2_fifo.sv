@@ -21,7 +21,7 @@ module sal_t2_fifo
   localparam logic [T2_COUNT_W-1:0] PAIR_COUNT = T2_COUNT_W'(2);
   localparam logic [POINTER_W-1:0] PAIR_STEP = POINTER_W'(2);
 
-  t2_t                  storage       [T2_FIFO_DEPTH];
+  t2_t [T2_FIFO_DEPTH-1:0] storage;
   logic [POINTER_W-1:0] write_pointer;
   logic [POINTER_W-1:0] read_pointer;
 
