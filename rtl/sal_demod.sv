@@ -267,12 +267,20 @@ module sal_demod
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     retire.valid |-> in_flight[retire.channel]);
 
-  // ports accept nothing while the logic behind them is in reset; flops start
-  // random until their first edge in reset, so one full cycle is awaited
+  // Flops start from random values and take their reset value only at a clock
+  // edge in reset, so the check counts reset edges from the start of time.
+  int unsigned reset_edges;
+
+  initial reset_edges = 0;
+
+  always @(posedge clk) begin
+    reset_edges <= rst_sync_n ? 0 : reset_edges + 1;
+  end
+
+  // ports accept nothing while the logic behind them is in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_sync_n && $past(
-      !rst_sync_n
-  ) |-> !s_axis_tready && !m_axis_tvalid && !credit_ready && !pready);
+  assert property (@(posedge clk) reset_edges >= 2 |-> !s_axis_tready && !m_axis_tvalid
+    && !credit_ready && !pready);
 `endif
 
 endmodule

@@ -288,10 +288,18 @@ module sal_ingress
                    sample_req.valid |-> read_sum < count_t'(read_base) + read_size
                    && read_sum < count_t'(SAMPLE_RAM_DEPTH));
 
-  // Flops start from random values until the first edge in reset, so the
-  // check waits for one full cycle of reset.
+  // Flops start from random values and take their reset value only at a clock
+  // edge in reset, so the check counts reset edges from the start of time.
+  int unsigned reset_edges;
+
+  initial reset_edges = 0;
+
+  always @(posedge clk) begin
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
+  end
+
   tready_low_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axis_tready);
+  assert property (@(posedge clk) reset_edges >= 2 |-> !s_axis_tready);
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assertions
     occupancy_within_size :
