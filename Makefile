@@ -12,13 +12,14 @@ VERILATOR      ?= verilator
 SLANG          ?= slang
 YOSYS          ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
+SBY            ?= sby
 
 SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 # Expands a list of sources, passing .f file lists with -f
 file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
-.PHONY: all lint elab test mutants synth format format-check clean FORCE
+.PHONY: all lint elab test coverage mutants formal synth format format-check clean FORCE
 
 all: lint test elab
 
@@ -185,7 +186,7 @@ $(BUILD_DIR)/top_solo/status: $(BUILD_DIR)/top_mix16/status FORCE
 	@echo "[test] top_solo"
 	@failed=0; \
 	for channel in $(SOLO_CHANNELS); do \
-	  if ! $(call top_run,$(top_solo_ARGS) +solo=$$channel,$(@D)/run_ch$$channel.log); then \
+	  if ! { $(call top_run,$(top_solo_ARGS) +solo=$$channel,$(@D)/run_ch$$channel.log); }; then \
 	    echo "top_solo: channel $$channel failed"; \
 	    tail -n 20 $(@D)/run_ch$$channel.log; \
 	    failed=1; \
@@ -196,6 +197,98 @@ $(BUILD_DIR)/top_solo/status: $(BUILD_DIR)/top_mix16/status FORCE
 	done; \
 	if [ $$failed -eq 0 ]; then echo PASS > $@; fi
 	@echo "[test] top_solo: $$(cat $@)"
+
+# Register map, admission, partition, reset and interrupt tests. They share
+# the binary built for regs_map and select their test with +test.
+REGS_TB_FILES := $(RTL_F) dv/model/sal_model.vlt dv/model/sal_model_pkg.sv dv/top/tb_sal_regs.sv
+REGS_TB_SIM    = $(BUILD_DIR)/regs_map/obj/sim
+REGS_SHARED   := regs_admission regs_partition regs_reset regs_irq
+
+regs_run = $(REGS_TB_SIM) $(SIM_FLAGS) $(1) > $(2) 2>&1 \
+  && [ "$$(grep -v '^- ' $(2) | tail -n 1)" = PASS ]
+
+TESTS += regs_map
+regs_map_TOP   := tb_sal_regs
+regs_map_FILES := $(REGS_TB_FILES)
+regs_map_FLAGS := +incdir+dv/model
+regs_map_ARGS  := +test=map +seed=1
+
+TESTS += $(REGS_SHARED)
+regs_admission_ARGS := +test=admission +seed=2
+regs_partition_ARGS := +test=partition +seed=3 +stim=$(BUILD_DIR)/stim/smoke
+regs_reset_ARGS     := +test=reset +seed=4 +stim=$(BUILD_DIR)/stim/smoke
+regs_irq_ARGS       := +test=irq +seed=5
+
+$(BUILD_DIR)/regs_partition/status $(BUILD_DIR)/regs_reset/status: $(BUILD_DIR)/stim/smoke/done
+$(foreach test,$(REGS_SHARED),$(BUILD_DIR)/$(test)/status): \
+  $(BUILD_DIR)/%/status: $(BUILD_DIR)/regs_map/status FORCE
+	@mkdir -p $(@D)
+	@echo FAIL > $@
+	@echo "[test] $*"
+	@if [ ! -x $(REGS_TB_SIM) ]; then \
+	  echo "$*: no binary, regs_map did not build"; \
+	elif $(call regs_run,$($*_ARGS),$(@D)/run.log); then \
+	  echo PASS > $@; \
+	else \
+	  tail -n 20 $(@D)/run.log; \
+	fi
+	@echo "[test] $*: $$(cat $@)"
+
+# Traffic tests on the shared binary. Each runs with the plusargs in T_ARGS
+# and compares the dumps of the channels in T_SOLO, which the test must leave
+# unchanged, with their top_solo dumps.
+# Runs top-level test $(1) under the dump name $(2)
+define top_traffic
+	@mkdir -p $(@D)
+	@echo FAIL > $@
+	@echo "[test] $(1)"
+	@failed=0; \
+	if ! { $(call top_run,$($(1)_ARGS),$(@D)/run.log); }; then \
+	  tail -n 20 $(@D)/run.log; \
+	  failed=1; \
+	fi; \
+	for channel in $($(1)_SOLO); do \
+	  if ! cmp $(BUILD_DIR)/top_solo/out_solo_ch$$channel.txt $(@D)/out_$(2)_ch$$channel.txt; then \
+	    failed=1; \
+	  fi; \
+	done; \
+	if [ $$failed -eq 0 ]; then echo PASS > $@; fi
+	@echo "[test] $(1): $$(cat $@)"
+endef
+
+TESTS += top_chan_reset
+top_chan_reset_ARGS := +test=chan_reset +seed=4 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_chan_reset
+top_chan_reset_SOLO := 01 02 03 06 07 08 11 12 13 14
+$(BUILD_DIR)/top_chan_reset/status: $(BUILD_DIR)/top_solo/status FORCE
+	$(call top_traffic,top_chan_reset,chan_reset)
+
+TESTS += top_isolation
+top_isolation_ARGS := +test=isolation +seed=5 +stim=$(BUILD_DIR)/stim/iso16 \
+  +out=$(BUILD_DIR)/top_isolation
+top_isolation_SOLO := $(filter-out 05,$(SOLO_CHANNELS))
+$(BUILD_DIR)/top_isolation/status: $(BUILD_DIR)/top_solo/status $(BUILD_DIR)/stim/iso16/done FORCE
+	$(call top_traffic,top_isolation,isolation)
+
+TESTS += top_tready_stall
+top_tready_stall_ARGS := +test=tready_stall +seed=6 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_tready_stall
+$(BUILD_DIR)/top_tready_stall/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
+	$(call top_traffic,top_tready_stall,tready_stall)
+
+TESTS += top_slow_sink
+top_slow_sink_ARGS := +test=slow_sink +seed=7 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_slow_sink
+top_slow_sink_SOLO := $(filter-out 00,$(SOLO_CHANNELS))
+$(BUILD_DIR)/top_slow_sink/status: $(BUILD_DIR)/top_solo/status FORCE
+	$(call top_traffic,top_slow_sink,slow_sink)
+
+TESTS += top_commit_sweep
+top_commit_sweep_ARGS := +test=commit_sweep +seed=8 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_commit_sweep
+top_commit_sweep_SOLO := $(filter-out 07,$(SOLO_CHANNELS))
+$(BUILD_DIR)/top_commit_sweep/status: $(BUILD_DIR)/top_solo/status FORCE
+	$(call top_traffic,top_commit_sweep,commit_sweep)
 
 # Random initial state in every test
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps \
@@ -243,6 +336,31 @@ $(BUILD_DIR)/%/status: FORCE
 FORCE:
 
 # ============================================================================
+# Coverage
+# ============================================================================
+# COVERAGE=1 builds the tests with line, branch and cover-point coverage, and
+# each run writes its own data file. Testbench and model code is left out,
+# because its instrumented tasks make single functions too large to compile.
+# The coverage target runs COV_TESTS that way in $(BUILD_DIR)/coverage and
+# checks the merged data.
+COV_DIR   = $(BUILD_DIR)/coverage
+COV_TESTS = $(filter-out model_check top_solo,$(TESTS))
+
+ifdef COVERAGE
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user -DSAL_COVER +incdir+dv/coverage \
+  dv/coverage/sal_coverage.vlt
+SIM_FLAGS            += +verilator+coverage+file+$(@D)/coverage.dat
+endif
+
+coverage:
+	@rm -f $(foreach test,$(COV_TESTS),$(COV_DIR)/$(test)/coverage.dat)
+	@$(MAKE) --no-print-directory COVERAGE=1 BUILD_DIR=$(COV_DIR) TESTS="$(COV_TESTS)" test; \
+	status=$$?; \
+	python3 dv/coverage/sal_coverage.py --build $(COV_DIR) --tests "$(COV_TESTS)" \
+	  --sources $(RTL_F) $(ASAP7_F) --exclusions dv/coverage/exclusions.txt || status=1; \
+	exit $$status
+
+# ============================================================================
 # Mutants
 # ============================================================================
 # Every row of the mutant table that names a test is applied to its own copy
@@ -259,6 +377,33 @@ mutants:
 	  [ "$$result" = killed ] || failed=$$((failed + 1)); \
 	done; \
 	echo "mutants: $$((run - failed)) killed, $$failed not killed, $$run run"; \
+	[ $$failed -eq 0 ]
+
+# ============================================================================
+# Formal
+# ============================================================================
+# SymbiYosys proves the scheduler wait bound and context ownership at four
+# channels, on a copy of sal_pkg with NUM_CHANNELS reduced. Each job has a
+# prove task and a cover task, and fails unless both pass.
+FORMAL_DIR  = $(BUILD_DIR)/formal
+FORMAL_JOBS = sched_wait ctx_owner
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	sed 's/NUM_CHANNELS = 16;/NUM_CHANNELS = 4;/' rtl/sal_pkg.sv > $(FORMAL_DIR)/sal_pkg.sv
+	@grep -q 'NUM_CHANNELS = 4;' $(FORMAL_DIR)/sal_pkg.sv || { echo "formal: package not reduced"; exit 1; }
+	@failed=0; \
+	for job in $(FORMAL_JOBS); do \
+	  echo "[formal] $$job"; \
+	  if SAL_FORMAL_PKG=$(abspath $(FORMAL_DIR))/sal_pkg.sv $(SBY) -f -j 2 \
+	      --prefix $(FORMAL_DIR)/$$job dv/formal/$$job.sby > $(FORMAL_DIR)/$$job.log 2>&1; then \
+	    echo "[formal] $$job: PASS"; \
+	  else \
+	    grep -E 'summary|DONE' $(FORMAL_DIR)/$$job.log | tail -n 20; \
+	    echo "[formal] $$job: FAIL"; \
+	    failed=1; \
+	  fi; \
+	done; \
 	[ $$failed -eq 0 ]
 
 # ============================================================================

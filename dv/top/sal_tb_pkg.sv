@@ -20,8 +20,16 @@ package sal_tb_pkg;
 
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_ENABLE = 12'h004;
+  localparam logic [11:0] REG_CHAN_RESET = 12'h008;
+  localparam logic [11:0] REG_COMMIT = 12'h010;
+  localparam logic [11:0] REG_PENDING = 12'h014;
+  localparam logic [11:0] REG_BLOCKED = 12'h01C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] REG_OVF_FLAGS = 12'h028;
   localparam logic [11:0] REG_ADMIT_ERR = 12'h02C;
   localparam logic [11:0] REG_PART_ERR = 12'h030;
+  localparam logic [11:0] REG_SYMBOLS = 12'h500;
+  localparam logic [11:0] REG_APPLIED = 12'h504;
   localparam logic [11:0] REG_CHAN_BASE = 12'h100;
   localparam logic [11:0] REG_CHAN_STRIDE = 12'h040;
   localparam logic [11:0] REG_CFG0 = 12'h00;
@@ -33,6 +41,11 @@ package sal_tb_pkg;
   localparam logic [11:0] REG_CNT_OVERFLOW = 12'h20;
   localparam logic [11:0] REG_CNT_DISCARD = 12'h24;
   localparam logic [11:0] REG_CNT_DROP = 12'h28;
+  localparam logic [11:0] REG_STATUS = 12'h3C;
+
+  localparam int unsigned IRQ_OVERFLOW = 0;
+  localparam int unsigned IRQ_BLOCKED = 4;
+  localparam int unsigned STATUS_BLOCKED = 2;
 
   localparam logic [31:0] ID_VALUE = 32'h5A1D_0100;
   localparam logic [31:0] CFG0_RESET = 32'h0121_0000;
@@ -46,6 +59,35 @@ package sal_tb_pkg;
 
   function automatic logic [11:0] chan_reg(input int unsigned channel, input logic [11:0] offset);
     return REG_CHAN_BASE + 12'(channel) * REG_CHAN_STRIDE + offset;
+  endfunction
+
+  function automatic logic [11:0] symbols_reg(input int unsigned channel);
+    return REG_SYMBOLS + 12'(channel) * 12'd8;
+  endfunction
+
+  function automatic logic [11:0] applied_reg(input int unsigned channel);
+    return REG_APPLIED + 12'(channel) * 12'd8;
+  endfunction
+
+  // Shadow register words to the configuration the channel applies
+  function automatic chan_cfg_t decode_cfg(input logic [31:0] cfg0, input logic [31:0] cfg1,
+                                           input logic [31:0] cfg2);
+    chan_cfg_t cfg;
+    cfg.rate = cfg0[15:0];
+    cfg.qam = qam_e'(cfg0[18:16]);
+    cfg.loop_mode = loop_mode_e'(cfg0[21:20]);
+    cfg.auto_reacq = cfg0[24];
+    cfg.mu_acq = cfg1[4:0];
+    cfg.mu_trk = cfg1[12:8];
+    cfg.leak = cfg1[19:16];
+    cfg.ref_tap = cfg1[24+:TAP_IDX_W];
+    cfg.loop_kp = cfg2[3:0];
+    cfg.loop_ki = cfg2[12:8];
+    return cfg;
+  endfunction
+
+  function automatic logic [RATE_W-1:0] rate_code_of(input real symbol_rate_hz);
+    return RATE_W'($rtoi($floor(symbol_rate_hz / CLOCK_HZ * RATE_SCALE)));
   endfunction
 
   function automatic global_cfg_t global_reset();
@@ -171,7 +213,7 @@ package sal_tb_pkg;
 
     // Truncated, because rounding lifts 8 Msym/s above RATE_MAX
     function logic [RATE_W-1:0] rate_code();
-      return RATE_W'($rtoi($floor(symbol_rate_hz / CLOCK_HZ * RATE_SCALE)));
+      return rate_code_of(symbol_rate_hz);
     endfunction
 
     function void set_registers();
@@ -187,18 +229,7 @@ package sal_tb_pkg;
     endfunction
 
     function chan_cfg_t chan_cfg();
-      chan_cfg_t cfg;
-      cfg.rate = cfg0[15:0];
-      cfg.qam = qam_e'(cfg0[18:16]);
-      cfg.loop_mode = loop_mode_e'(cfg0[21:20]);
-      cfg.auto_reacq = cfg0[24];
-      cfg.mu_acq = cfg1[4:0];
-      cfg.mu_trk = cfg1[12:8];
-      cfg.leak = cfg1[19:16];
-      cfg.ref_tap = cfg1[24+:TAP_IDX_W];
-      cfg.loop_kp = cfg2[3:0];
-      cfg.loop_ki = cfg2[12:8];
-      return cfg;
+      return decode_cfg(cfg0, cfg1, cfg2);
     endfunction
 
     function chan_static_t chan_static();
@@ -218,16 +249,19 @@ package sal_tb_pkg;
   // ==========================================================================
   // Every channel is paced at twice its symbol rate by a 32-bit fractional
   // accumulator. Due samples are merged one per cycle in round-robin order,
-  // and a presented beat is held until the block accepts it.
+  // and a presented beat is held until the block accepts it. A test can force
+  // the next beat to one channel, taking its sample early if none is due.
   class sal_source;
 
     sal_stim_channel stim[NUM_CHANNELS];
     longint unsigned phase[NUM_CHANNELS];
     longint unsigned step[NUM_CHANNELS];
     int unsigned due[NUM_CHANNELS];
+    int unsigned early[NUM_CHANNELS];
     int unsigned next_sample[NUM_CHANNELS];
     int unsigned pointer;
     bit running;
+    int forced;
 
     bit holding;
     chan_t hold_channel;
@@ -239,6 +273,7 @@ package sal_tb_pkg;
       running = 1'b0;
       holding = 1'b0;
       accepted_count = 0;
+      forced = -1;
     endfunction
 
     function void add(input sal_stim_channel channel_stim, input sal_random rng);
@@ -248,7 +283,21 @@ package sal_tb_pkg;
       step[c] = longint'(2.0 * channel_stim.symbol_rate_hz / CLOCK_HZ * PACE_SCALE + 0.5);
       phase[c] = longint'(rng.next());
       due[c] = 0;
+      early[c] = 0;
       next_sample[c] = 0;
+    endfunction
+
+    // Paces the channel at twice a new symbol rate from now on
+    function void set_rate(input int unsigned channel, input real symbol_rate_hz);
+      step[channel] = longint'(2.0 * symbol_rate_hz / CLOCK_HZ * PACE_SCALE + 0.5);
+    endfunction
+
+    function void force_next(input int unsigned channel);
+      forced = int'(channel);
+    endfunction
+
+    function bit remaining(input int unsigned channel);
+      return stim[channel] != null && next_sample[channel] < stim[channel].samples.size();
     endfunction
 
     function void start();
@@ -264,7 +313,11 @@ package sal_tb_pkg;
           phase[c] += step[c];
           if (phase[c] >= PACE_ONE) begin
             phase[c] -= PACE_ONE;
-            due[c]++;
+            if (early[c] > 0) begin
+              early[c]--;
+            end else begin
+              due[c]++;
+            end
           end
         end
       end
@@ -272,6 +325,19 @@ package sal_tb_pkg;
 
     function bit present(output chan_t channel, output logic [31:0] data);
       int unsigned c;
+      if (!holding && forced >= 0 && remaining(forced)) begin
+        c = forced;
+        if (due[c] > 0) begin
+          due[c]--;
+        end else begin
+          early[c]++;
+        end
+        holding = 1'b1;
+        hold_channel = chan_t'(c);
+        hold_data = stim[c].samples[next_sample[c]];
+        next_sample[c]++;
+      end
+      forced = -1;
       if (!holding) begin
         for (int unsigned offset = 0; offset < NUM_CHANNELS; offset++) begin
           c = (pointer + offset) % NUM_CHANNELS;
@@ -315,7 +381,8 @@ package sal_tb_pkg;
   // ==========================================================================
   // Each channel has SINK_PLACES places, each free, granted to the block as a
   // credit, or holding a symbol. Symbols are consumed at random times, and a
-  // consumer can stall for a while to throttle the credits.
+  // consumer can stall for a while to throttle the credits. A channel's
+  // credits can be withheld, and its consumer slowed to a rate per mille.
   class sal_sink;
 
     sal_random rng;
@@ -330,6 +397,9 @@ package sal_tb_pkg;
     int unsigned granted[NUM_CHANNELS];
     int unsigned occupied[NUM_CHANNELS];
     int unsigned stall[NUM_CHANNELS];
+    bit withhold[NUM_CHANNELS];
+    bit stall_enable[NUM_CHANNELS];
+    int unsigned consume_permille[NUM_CHANNELS];
     bit in_restart;
     int unsigned pointer;
 
@@ -363,6 +433,9 @@ package sal_tb_pkg;
         occupied[c] = 0;
         stall[c] = 0;
         no_credit_run[c] = 0;
+        withhold[c] = 1'b0;
+        stall_enable[c] = 1'b1;
+        consume_permille[c] = 0;
       end
     endfunction
 
@@ -397,6 +470,17 @@ package sal_tb_pkg;
       credits++;
     endfunction
 
+    function bit stall_starts();
+      return rng.chance_permille(stall_permille);
+    endfunction
+
+    function bit consumes(input int unsigned channel);
+      if (consume_permille[channel] > 0) begin
+        return rng.chance_permille(consume_permille[channel]);
+      end
+      return rng.chance(consume_percent);
+    endfunction
+
     function void consume();
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         no_credit_run[c] = granted[c] == 0 ? no_credit_run[c] + 1 : 0;
@@ -405,10 +489,10 @@ package sal_tb_pkg;
         end
         if (stall[c] > 0) begin
           stall[c]--;
-        end else if (stall_permille > 0 && rng.chance_permille(stall_permille)) begin
+        end else if (stall_enable[c] && stall_permille > 0 && stall_starts()) begin
           stall[c] = stall_min + rng.below(stall_max - stall_min + 1);
           stalls++;
-        end else if (occupied[c] > 0 && rng.chance(consume_percent)) begin
+        end else if (occupied[c] > 0 && consumes(c)) begin
           occupied[c]--;
           free_places[c]++;
         end
@@ -425,7 +509,7 @@ package sal_tb_pkg;
       if (!offering && !in_restart && !rng.chance(credit_gap_percent)) begin
         for (int unsigned offset = 0; offset < NUM_CHANNELS; offset++) begin
           c = (pointer + offset) % NUM_CHANNELS;
-          if (free_places[c] > 0) begin
+          if (free_places[c] > 0 && !withhold[c]) begin
             offering = 1'b1;
             offer_channel = chan_t'(c);
             pointer = (c + 1) % NUM_CHANNELS;
@@ -442,19 +526,56 @@ package sal_tb_pkg;
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
+  typedef struct {
+    symbol_t         symbol;
+    longint unsigned index;
+    longint unsigned cycle;
+  } sal_expected_t;
+
+  typedef struct {
+    logic [31:0]     data;
+    longint unsigned cycle;
+  } sal_sample_t;
+
+  typedef struct {
+    symbol_t         symbol;
+    longint unsigned cycle;
+  } sal_beat_t;
+
+  // Each channel's samples feed its model, eagerly or, for a lazy channel,
+  // only as far as its received symbols need, so a configuration switch
+  // learned later can still be scheduled. A held channel queues its beats
+  // until released. A channel that allows drops matches its received stream
+  // as a subsequence of its model's stream and counts the symbols skipped.
+  // A reset starts a new epoch: the old model's symbols are discarded, except
+  // that one beat presented at the reset may still complete.
   class sal_scoreboard;
 
     string test_name;
     int unsigned seed;
     sal_sink sink;
     sal_chan_model model[NUM_CHANNELS];
-    symbol_t expected[NUM_CHANNELS][$];
-    longint unsigned sample_cycle[NUM_CHANNELS][$];
+    sal_expected_t expected[NUM_CHANNELS][$];
+    sal_sample_t pending[NUM_CHANNELS][$];
+    sal_beat_t held_beats[NUM_CHANNELS][$];
     longint unsigned produced[NUM_CHANNELS];
     longint unsigned received[NUM_CHANNELS];
     longint unsigned samples[NUM_CHANNELS];
     int dump[NUM_CHANNELS];
     int unsigned mismatches;
+
+    bit lazy[NUM_CHANNELS];
+    bit hold[NUM_CHANNELS];
+    bit allow_drops[NUM_CHANNELS];
+    bit accepting[NUM_CHANNELS];
+    int unsigned old_window[NUM_CHANNELS];
+    longint unsigned drops[NUM_CHANNELS];
+    longint unsigned drop_cycles[NUM_CHANNELS][$];
+    longint unsigned discarded[NUM_CHANNELS];
+    longint unsigned ignored_samples[NUM_CHANNELS];
+    longint unsigned epochs[NUM_CHANNELS];
+    longint unsigned epoch_received[NUM_CHANNELS];
+    longint unsigned old_beats[NUM_CHANNELS];
 
     longint unsigned backlog_max[NUM_CHANNELS];
     longint unsigned latency_max[NUM_CHANNELS];
@@ -470,6 +591,17 @@ package sal_tb_pkg;
         produced[c] = 0;
         received[c] = 0;
         samples[c] = 0;
+        lazy[c] = 1'b0;
+        hold[c] = 1'b0;
+        allow_drops[c] = 1'b0;
+        accepting[c] = 1'b1;
+        old_window[c] = 0;
+        drops[c] = 0;
+        discarded[c] = 0;
+        ignored_samples[c] = 0;
+        epochs[c] = 0;
+        epoch_received[c] = 0;
+        old_beats[c] = 0;
         backlog_max[c] = 0;
         latency_max[c] = 0;
         latency_sum[c] = 0;
@@ -516,17 +648,24 @@ package sal_tb_pkg;
       end
     endfunction
 
-    function void add_sample(input chan_t channel, input logic [31:0] data,
-                             input longint unsigned cycle);
+    // ------------------------------------------------------------------------
+    // Model feed
+    // ------------------------------------------------------------------------
+    function void feed_one(input chan_t channel);
       sal_eng_result_t results[$];
-      if (model[channel] == null) begin
-        $fatal(1, "FAIL: sample accepted for unconfigured channel %0d", channel);
-      end
-      model[channel].push_sample(int'($signed(data[15:0])), int'($signed(data[31:16])), results);
-      samples[channel]++;
+      sal_sample_t sample;
+      sal_expected_t entry;
+      int i;
+      int q;
+      sample = pending[channel].pop_front();
+      i = int'($signed(sample.data[15:0]));
+      q = int'($signed(sample.data[31:16]));
+      model[channel].push_sample(i, q, results);
       foreach (results[k]) begin
-        expected[channel].push_back(results[k].symbol);
-        sample_cycle[channel].push_back(cycle);
+        entry.symbol = results[k].symbol;
+        entry.index  = model[channel].symbols - 64'(results.size()) + 64'(k);
+        entry.cycle  = sample.cycle;
+        expected[channel].push_back(entry);
         produced[channel]++;
       end
       if (64'(expected[channel].size()) > backlog_max[channel]) begin
@@ -534,35 +673,44 @@ package sal_tb_pkg;
       end
     endfunction
 
-    function void check_beat(input chan_t channel, input logic [31:0] data, input logic user,
+    function void feed_all(input chan_t channel);
+      while (pending[channel].size() != 0) begin
+        feed_one(channel);
+      end
+    endfunction
+
+    // Returns 1 when at least count symbols are expected
+    function bit ensure(input chan_t channel, input int unsigned count);
+      while (expected[channel].size() < count && pending[channel].size() != 0) begin
+        feed_one(channel);
+      end
+      return expected[channel].size() >= count;
+    endfunction
+
+    function void add_sample(input chan_t channel, input logic [31:0] data,
                              input longint unsigned cycle);
-      symbol_t want;
-      symbol_t got;
-      longint unsigned index;
-      longint unsigned latency;
-
-      index = received[channel];
-      received[channel]++;
-      got = {user, data};
-      if (dump[channel] != 0) begin
-        $fdisplay(dump[channel], "%08h %0d", data, user);
-      end
+      sal_sample_t sample;
       if (model[channel] == null) begin
-        report(channel, index, "tdest", -1, longint'(channel));
+        $fatal(1, "FAIL: sample accepted for unconfigured channel %0d", channel);
+      end
+      if (!accepting[channel]) begin
+        ignored_samples[channel]++;
         return;
       end
-      if (expected[channel].size() == 0) begin
-        report(channel, index, "count", longint'(produced[channel]), longint'(index + 1));
-        return;
+      samples[channel]++;
+      sample.data  = data;
+      sample.cycle = cycle;
+      pending[channel].push_back(sample);
+      if (!lazy[channel]) begin
+        feed_all(channel);
       end
+    endfunction
 
-      want = expected[channel].pop_front();
-      latency = cycle - sample_cycle[channel].pop_front();
-      latency_sum[channel] += latency;
-      if (latency > latency_max[channel]) begin
-        latency_max[channel] = latency;
-      end
-
+    // ------------------------------------------------------------------------
+    // Matching
+    // ------------------------------------------------------------------------
+    function void compare(input chan_t channel, input longint unsigned index, input symbol_t want,
+                          input symbol_t got);
       if (got.hard_i != want.hard_i) begin
         report(channel, index, "hard_i", longint'(want.hard_i), longint'(got.hard_i));
       end
@@ -580,6 +728,165 @@ package sal_tb_pkg;
       end
     endfunction
 
+    function void take(input chan_t channel, input longint unsigned cycle);
+      sal_expected_t   want;
+      longint unsigned latency;
+      want = expected[channel].pop_front();
+      latency = cycle - want.cycle;
+      latency_sum[channel] += latency;
+      if (latency > latency_max[channel]) begin
+        latency_max[channel] = latency;
+      end
+    endfunction
+
+    // Position of the first expected symbol equal to got among the first
+    // limit entries, or -1
+    function int find(input chan_t channel, input symbol_t got, input int unsigned limit);
+      for (int unsigned k = 0; k < limit; k++) begin
+        if (!ensure(channel, k + 1)) begin
+          return -1;
+        end
+        if (expected[channel][k].symbol == got) begin
+          return int'(k);
+        end
+      end
+      return -1;
+    endfunction
+
+    function void match(input chan_t channel, input symbol_t got, input longint unsigned cycle);
+      int position;
+      int unsigned limit;
+      bit old;
+
+      old   = old_window[channel] != 0;
+      limit = old ? old_window[channel] : 32'hFFFF_FFFF;
+      received[channel]++;
+      if (old) begin
+        old_beats[channel]++;
+      end else begin
+        epoch_received[channel]++;
+      end
+
+      if (!ensure(channel, 1)) begin
+        report(channel, model[channel].symbols, "count", longint'(model[channel].symbols),
+               longint'(model[channel].symbols + 1));
+        return;
+      end
+
+      if (!allow_drops[channel]) begin
+        compare(channel, expected[channel][0].index, expected[channel][0].symbol, got);
+        take(channel, cycle);
+        position = 0;
+      end else begin
+        position = find(channel, got, limit);
+        if (position < 0) begin
+          report(channel, expected[channel][0].index, "symbol",
+                 longint'(expected[channel][0].symbol), longint'(got));
+          void'(expected[channel].pop_front());
+          position = 0;
+        end else begin
+          drops[channel] += 64'(position);
+          for (int k = 0; k < position; k++) begin
+            drop_cycles[channel].push_back(expected[channel][0].cycle);
+            void'(expected[channel].pop_front());
+          end
+          take(channel, cycle);
+        end
+      end
+
+      // The rest of the old epoch never leaves
+      if (old) begin
+        for (int unsigned k = unsigned'(position) + 1; k < old_window[channel]; k++) begin
+          void'(expected[channel].pop_front());
+          discarded[channel]++;
+        end
+        old_window[channel] = 0;
+      end
+    endfunction
+
+    function void check_beat(input chan_t channel, input logic [31:0] data, input logic user,
+                             input longint unsigned cycle);
+      symbol_t   got;
+      sal_beat_t beat;
+
+      got = {user, data};
+      if (dump[channel] != 0) begin
+        $fdisplay(dump[channel], "%08h %0d", data, user);
+      end
+      if (model[channel] == null) begin
+        report(channel, received[channel], "tdest", -1, longint'(channel));
+        received[channel]++;
+        return;
+      end
+      if (hold[channel]) begin
+        beat.symbol = got;
+        beat.cycle  = cycle;
+        held_beats[channel].push_back(beat);
+        return;
+      end
+      match(channel, got, cycle);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Control events
+    // ------------------------------------------------------------------------
+    // Applied in the reset cycle, after its samples and beats. With a beat of
+    // the channel presented and not taken, the old epoch's symbols stay
+    // expected until that beat completes.
+    function void chan_reset(input chan_t channel, input bit beat_presented);
+      int unsigned keep;
+      if (hold[channel] || held_beats[channel].size() != 0) begin
+        $fatal(1, "FAIL: reset of channel %0d while its beats are held", channel);
+      end
+      feed_all(channel);
+      keep = 0;
+      if (beat_presented) begin
+        keep = old_window[channel] != 0 ? old_window[channel] : expected[channel].size();
+      end
+      while (expected[channel].size() > keep) begin
+        void'(expected[channel].pop_back());
+        discarded[channel]++;
+      end
+      old_window[channel] = keep;
+      model[channel].reset();
+      epochs[channel]++;
+      epoch_received[channel] = 0;
+    endfunction
+
+    function void disable_channel(input chan_t channel, input bit beat_presented);
+      chan_reset(channel, beat_presented);
+      accepting[channel] = 1'b0;
+    endfunction
+
+    // Samples are processed from the cycle after the enable's completion
+    function void enable_channel(input chan_t channel, input chan_cfg_t cfg);
+      accepting[channel] = 1'b1;
+      model[channel].reset();
+      model[channel].apply_cfg(cfg);
+      epoch_received[channel] = 0;
+    endfunction
+
+    function void schedule_cfg(input chan_t channel, input chan_cfg_t cfg,
+                               input longint unsigned index);
+      if (index < model[channel].symbols) begin
+        $fatal(1, "FAIL: channel %0d switch at symbol %0d, model already at %0d", channel, index,
+               model[channel].symbols);
+      end
+      model[channel].schedule_cfg(cfg, index);
+    endfunction
+
+    function void release_beats(input chan_t channel);
+      sal_beat_t beat;
+      hold[channel] = 1'b0;
+      while (held_beats[channel].size() != 0) begin
+        beat = held_beats[channel].pop_front();
+        match(channel, beat.symbol, beat.cycle);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // End of run
+    // ------------------------------------------------------------------------
     function longint unsigned outstanding();
       longint unsigned total;
       total = 0;
@@ -589,10 +896,60 @@ package sal_tb_pkg;
       return total;
     endfunction
 
+    // Returns the number of drops of a symbol completed outside every window
+    // [first, last] of acceptance cycles of its last sample
+    function longint unsigned drops_outside(input chan_t channel, input longint unsigned first[$],
+                                            input longint unsigned last[$]);
+      longint unsigned outside;
+      bit in_window;
+      outside = 0;
+      foreach (drop_cycles[channel][k]) begin
+        in_window = 1'b0;
+        foreach (first[w]) begin
+          if (drop_cycles[channel][k] >= first[w] && drop_cycles[channel][k] <= last[w]) begin
+            in_window = 1'b1;
+          end
+        end
+        if (!in_window) begin
+          if (outside == 0) begin
+            $display("channel %0d dropped the symbol completed by the sample of cycle %0d",
+                     channel, drop_cycles[channel][k]);
+          end
+          outside++;
+        end
+      end
+      return outside;
+    endfunction
+
+    // Every symbol the model still expects was lost, which is a drop where
+    // drops are allowed
     function void final_check();
+      longint unsigned missing;
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        if (model[c] != null && received[c] != produced[c]) begin
-          report(chan_t'(c), received[c], "count", longint'(produced[c]), longint'(received[c]));
+        if (model[c] == null) begin
+          continue;
+        end
+        if (hold[c]) begin
+          release_beats(chan_t'(c));
+        end
+        feed_all(chan_t'(c));
+        if (old_window[c] != 0) begin
+          report(chan_t'(c), expected[c][0].index, "old_beat", 1, 0);
+          for (int unsigned k = 0; k < old_window[c]; k++) begin
+            void'(expected[c].pop_front());
+          end
+          old_window[c] = 0;
+        end
+        missing = 64'(expected[c].size());
+        if (allow_drops[c]) begin
+          drops[c] += missing;
+          foreach (expected[c][k]) begin
+            drop_cycles[c].push_back(expected[c][k].cycle);
+          end
+          expected[c].delete();
+        end else if (missing != 0) begin
+          report(chan_t'(c), received[c], "count", longint'(received[c] + missing),
+                 longint'(received[c]));
         end
       end
       if (mismatches != 0) begin

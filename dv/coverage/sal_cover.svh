@@ -1,0 +1,82 @@
+// ============================================================================
+// sal_cover.svh: cover points of the top-level testbench
+// ============================================================================
+
+// ============================================================================
+// Symbol tracking
+// ============================================================================
+// The constellation of a symbol is taken from its slot header, because the
+// retire carries none. A channel has at most one symbol in flight.
+qam_e                    cover_qam       [NUM_CHANNELS];
+logic                    cover_was_locked[NUM_CHANNELS];
+logic [NUM_CHANNELS-1:0] cover_in_flight;
+logic                    cover_beat_sent;
+logic [NUM_CHANNELS-1:0] cover_blocked;
+
+initial begin
+  cover_in_flight = '0;
+  cover_beat_sent = 1'b0;
+  cover_blocked   = '0;
+end
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    cover_in_flight <= '0;
+  end else begin
+    if (dut.pick.valid) begin
+      cover_in_flight[dut.pick.channel] <= 1'b1;
+    end
+    if (dut.retire.valid) begin
+      cover_in_flight[dut.retire.channel] <= 1'b0;
+    end
+  end
+  if (dut.slot.valid) begin
+    cover_qam[dut.slot.channel] <= dut.slot.ctl.cfg.qam;
+    cover_was_locked[dut.slot.channel] <= dut.slot.state.locked;
+  end
+  cover_blocked <= dut.egress_events.blocked;
+  if (m_axis_tvalid && m_axis_tready) begin
+    cover_beat_sent <= 1'b1;
+  end
+end
+
+// ============================================================================
+// Retired symbols
+// ============================================================================
+cover_retire_qam16 :
+cover property (@(posedge clk) disable iff (!rst_n)
+  dut.retire.valid && cover_qam[dut.retire.channel] == QAM16);
+cover_retire_qam32 :
+cover property (@(posedge clk) disable iff (!rst_n)
+  dut.retire.valid && cover_qam[dut.retire.channel] == QAM32);
+cover_retire_qam64 :
+cover property (@(posedge clk) disable iff (!rst_n)
+  dut.retire.valid && cover_qam[dut.retire.channel] == QAM64);
+cover_retire_qam128 :
+cover property (@(posedge clk) disable iff (!rst_n)
+  dut.retire.valid && cover_qam[dut.retire.channel] == QAM128);
+cover_retire_qam256 :
+cover property (@(posedge clk) disable iff (!rst_n)
+  dut.retire.valid && cover_qam[dut.retire.channel] == QAM256);
+
+cover_lock_reached :
+cover property (@(posedge clk) disable iff (!rst_n)
+  dut.retire.valid && dut.retire.state.locked && !cover_was_locked[dut.retire.channel]);
+cover_declaration :
+cover property (@(posedge clk) disable iff (!rst_n) dut.retire.valid && dut.retire.declare);
+cover_flags_clear :
+cover property (@(posedge clk) disable iff (!rst_n) dut.retire.valid && dut.retire.flags == 2'b00);
+cover_tap_saturation :
+cover property (@(posedge clk) disable iff (!rst_n) dut.retire.valid && dut.retire.sat_count != '0);
+
+// ============================================================================
+// Egress, resets and credits
+// ============================================================================
+cover_block_timeout :
+cover property (@(posedge clk) disable iff (!rst_n)
+  (dut.egress_events.blocked & ~cover_blocked) != '0);
+cover_reset_in_flight :
+cover property (@(posedge clk) disable iff (!rst_n)
+  (dut.chan_ctl.chan_reset & cover_in_flight) != '0);
+cover_credit_restart :
+cover property (@(posedge clk) cover_beat_sent && $rose(credit_restart));
