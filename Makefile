@@ -367,17 +367,20 @@ coverage:
 # of rtl/ and run against that test, which must fail on it.
 MUTANT_TABLE = dv/mutants/mutants.tsv
 
+MUTANT_JOBS ?= 4
+
 mutants:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no $(MUTANT_TABLE)"; exit 1; }
-	@run=0; failed=0; \
-	for id in $$(awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$7 != "tbd" { print $$1 }' $(MUTANT_TABLE)); do \
-	  result=$$(BUILD_DIR=$(BUILD_DIR) dv/mutants/sal_mutants.sh run $$id); \
-	  echo "[mutant] $$id: $$result"; \
-	  run=$$((run + 1)); \
-	  [ "$$result" = killed ] || failed=$$((failed + 1)); \
-	done; \
-	echo "mutants: $$((run - failed)) killed, $$failed not killed, $$run run"; \
-	[ $$failed -eq 0 ]
+	@mkdir -p $(BUILD_DIR)/mutants
+	@awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$7 != "tbd" && $$7 !~ /^waived/ { print $$1 }' $(MUTANT_TABLE) \
+	  | xargs -P $(MUTANT_JOBS) -I {} sh -c \
+	    'echo "[mutant] {}: $$(BUILD_DIR=$(BUILD_DIR) dv/mutants/sal_mutants.sh run {})"' \
+	  | tee $(BUILD_DIR)/mutants/results.txt
+	@run=$$(grep -c '^\[mutant\]' $(BUILD_DIR)/mutants/results.txt); \
+	killed=$$(grep -c ': killed$$' $(BUILD_DIR)/mutants/results.txt); \
+	waived=$$(awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$7 ~ /^waived/' $(MUTANT_TABLE) | wc -l); \
+	echo "mutants: $$killed killed, $$((run - killed)) not killed, $$run run, $$waived waived"; \
+	[ $$run -gt 0 ] && [ $$killed -eq $$run ]
 
 # ============================================================================
 # Formal

@@ -183,6 +183,7 @@ def main():
     parser.add_argument("--sources", nargs="+", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover", default="dv/coverage/sal_cover.svh")
+    parser.add_argument("--unmet", default="dv/coverage/unmet.txt")
     args = parser.parse_args()
 
     tests = args.tests.split()
@@ -297,6 +298,17 @@ def main():
         if fields["t"] == "user":
             seen.add(fields["o"])
             hits[fields["o"]] += count
+    # Cover points that no written test can reach yet, each with its reason
+    unmet = {}
+    with open(args.unmet) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                if not reason.strip():
+                    raise CoverageError(f"{args.unmet}: {name} has no reason")
+                unmet[name] = reason.strip()
+
     print("cover points:")
     for name in expected + sorted(set(hits) - set(expected)):
         if name not in seen:
@@ -306,8 +318,15 @@ def main():
         print(f"  {name:<32} {hits.get(name, 0):>10}  {state}")
         if name not in seen:
             errors.append(f"cover point {name} is not in the data")
+        elif hits[name] == 0 and name in unmet:
+            print(f"  {'':<32} {'':>10}  known unmet: {unmet[name]}")
         elif hits[name] == 0:
             errors.append(f"cover point {name} was never hit")
+        elif name in unmet:
+            errors.append(f"cover point {name} is hit but listed in {args.unmet}")
+    for name in unmet:
+        if name not in expected:
+            errors.append(f"{args.unmet}: {name} is not a cover point")
 
     for error in errors:
         print(f"coverage: {error}")
