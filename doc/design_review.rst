@@ -44,53 +44,53 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - high
      - A channel is in flight from its pick and its credits are charged at the
        pick.
-     - ``sched_unit``, ``top_mix16`` (in-flight assertion in the scheduler and
-       the top level)
+     - ``sal_scheduler``, ``top_mix16`` (in-flight assertions in the
+       scheduler and the top level); ``make formal`` (ownership proof)
    * - 4
      - A per-channel reset regained output credit while its discarded symbols
        still sat in a shared FIFO, overwriting another channel's symbol.
      - high
      - Per-channel two-entry queues, credit returned only as entries leave, and
        a reset generation that drops the stale symbol.
-     - ``top_chan_reset`` (planned)
+     - ``top_chan_reset``
    * - 5
      - A held ``m_axis_tready`` stopped the engine and overflowed every
        admitted partition.
      - high
      - Per-channel block timeout, after which a channel drops and counts its
        own symbols.
-     - ``top_tready_stall`` (planned)
+     - ``top_tready_stall``
    * - 6
      - Growing an enabled channel's partition let it overwrite its neighbour.
      - high
      - Partition writes to an enabled channel are refused with ``pslverr``.
-     - ``top_partition_write`` (planned)
+     - ``regs_partition``
    * - 7
      - A front-end pass in flight wrote its state back over a per-channel
        reset.
      - medium
      - Every pass carries the reset generation, and a stale pass writes
        nothing.
-     - ``fe_unit`` (reset at random cycle offsets of passes)
+     - ``sal_frontend`` (reset at random cycle offsets of passes)
    * - 8
      - A commit arriving between pick and issue applied the new rate without
        the new constellation.
      - medium
      - Enable, reset, reacquire and commit are sampled once at the pick and
        travel with the slot.
-     - ``top_commit_sweep`` (planned)
+     - ``top_commit_sweep``
    * - 9
      - The engine cycle budget was undercounted and left out the prefetch.
      - medium
      - Revised budget of 33 cycles slot to slot, detector beside the flag step.
-     - ``sched_unit`` and ``top_mix16`` measure the turnaround; ``make synth``
-       times the design
+     - ``sal_scheduler`` and ``top_smoke`` measure the turnaround; ``make
+       synth`` times the design
    * - 10
      - A lone channel at 10 Msym/s passed admission but could not be turned
        around fast enough.
      - medium
      - Admission refuses rates outside 0.5 to 8 Msym/s.
-     - ``top_admission`` (planned)
+     - ``regs_admission``
    * - 11
      - Lock qualified on two 256-symbol windows used 767 symbols of the
        acquisition budget.
@@ -101,7 +101,7 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - One pass per cycle cannot revisit sixteen busy channels in 14 cycles.
      - medium
      - The target is a pass latency of 14 cycles and a revisit of 16.
-     - ``fe_unit`` measures service with sixteen backlogged channels
+     - ``sal_frontend`` measures service with sixteen backlogged channels
    * - 13
      - The state array and the context prefetch buffer exceed 4,096 bits
        and could be inferred as memories.
@@ -115,15 +115,14 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - A channel whose queue is full while its partition is three quarters
        full keeps its output credit, and the retiring symbol is dropped and
        counted.
-     - ``top_slow_sink`` (planned)
+     - ``top_slow_sink``
    * - 15
      - After ``rst_n`` alone, the block and its sink disagree on the
        outstanding sink credits.
      - high
      - ``credit_ready`` is low in reset and ``credit_restart`` asks the sink
        to grant its free places again.
-     - ``top_mix16`` (credit restart at start-up); ``top_global_reset``
-       (planned)
+     - ``top_mix16`` (credit restart at start-up); ``regs_reset``
    * - 16
      - A shadow write after an accepted commit reached the channel unchecked
        and mixed with the committed values.
@@ -131,16 +130,16 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - An accepted commit copies the whole shadow set into a pending set,
        admission counts pending rates, and a second commit is refused while
        one is pending.
-     - ``top_commit_sweep`` (planned)
+     - ``top_commit_sweep``, ``regs_admission``
    * - 17
      - A disabled and repartitioned channel kept its old pointers and wrote
        into its neighbour's partition.
      - high
      - A disable performs the full per-channel reset.
-     - ``top_repartition`` (planned)
+     - ``regs_partition``
    * - 18
      - Leakage moved the taps while both stop-and-go flags were clear.
      - medium
      - Both flags are stored with the pending update, and neither the LMS term
        nor the leakage is applied when both are clear.
-     - ``engine_unit`` (both-flags-clear symbols checked against the model)
+     - ``sal_engine`` (both-flags-clear symbols checked against the model)

@@ -490,7 +490,9 @@ symbols leave the queue without a transfer and its rate credit is cleared. Its
 reset generation advances, so a front-end pass and an engine symbol that were
 in flight are dropped when they complete. A beat already presented on
 ``m_axis`` still completes. Samples accepted from the cycle after the reset
-cycle are processed. ``SYMBOLS`` is cleared and a full initialization is
+cycle are processed. ``CNT_DISCARD`` counts the samples that arrive in the reset
+cycle, but not the partition contents that the reset empties, and symbols
+removed from the queue by the reset are not counted in ``CNT_DROP``. ``SYMBOLS`` is cleared and a full initialization is
 requested at the next pick. A per-channel reset of a disabled channel has no
 effect beyond counting its discarded samples.
 

@@ -44,14 +44,14 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        testbenches, with reset in mid-traffic
    * - ``model_check``
      - the SystemVerilog model against the Python model on random vectors
-   * - ``fe_unit``
+   * - ``sal_frontend``
      - the front end against the model on sixteen channels, with per-channel
        resets at random offsets of passes, and its service rate
-   * - ``engine_unit``
+   * - ``sal_engine``
      - the equalizer engine with the carrier against the model, all five
        constellations, both-flags-clear symbols, saturation, phase wrap and
        every loop mode
-   * - ``sched_unit``
+   * - ``sal_scheduler``
      - eligibility, rate credits, round robin, in-flight exclusion, the
        eligible-to-issue wait and the backlogged turnaround
    * - ``top_smoke``
@@ -62,6 +62,39 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        checked, no overflow
    * - ``top_solo``
      - every channel run alone gives the same output as in ``top_mix16``
+   * - ``top_chan_reset``
+     - per-channel resets in mid-traffic at every offset from 0 to 35 cycles
+       after a slot start of the channel, with full queues, a symbol in flight
+       and a beat presented, and samples in the reset cycle and the cycle
+       after it; every other channel identical to its model
+   * - ``top_isolation``
+     - one channel fed noise, stalled past the block timeout, reset and
+       reconfigured mid-stream; every other channel identical to its solo run
+       and no admitted channel overflows
+   * - ``top_tready_stall``
+     - ``m_axis_tready`` held low past the block timeout at 96 Msym/s; drops
+       per channel equal to ``CNT_DROP`` and no overflow
+   * - ``top_slow_sink``
+     - a sink returning credits at about half the channel's rate; no overflow
+       and drops counted, other channels identical to their solo runs
+   * - ``top_commit_sweep``
+     - commits swept across cycle offsets around the channel's picks, and
+       shadow writes after an accepted commit; every symbol matches the model
+       switched at ``APPLIED``
+   * - ``regs_map``
+     - reset values, access types and masks of every register, unmapped
+       addresses, partial strobes and the APB wait state
+   * - ``regs_admission``
+     - enables and commits refused at 8.5 Msym/s, below 0.5 Msym/s and over
+       the cap, pending rates in the sum, a second commit refused
+   * - ``regs_partition``
+     - enables refused for overlap, range and size, partition and static
+       writes to enabled channels refused, repartition next to a neighbour
+   * - ``regs_reset``
+     - ``rst_n`` in mid-traffic and an access on every port in the first
+       cycle after it ends
+   * - ``regs_irq``
+     - interrupt status bits raised, masked and cleared
 
 3 Planned Tests
 ===============
@@ -73,34 +106,6 @@ The following tests are part of the plan and are not written yet.
 
    * - Test
      - What it will check
-   * - ``top_chan_reset``
-     - per-channel reset in mid-traffic at every cycle offset of a pass and a
-       symbol, with full queues and a symbol in flight, and a sample for that
-       channel in the first cycle after the reset
-   * - ``top_global_reset``
-     - ``rst_n`` in mid-traffic, then an APB access, a sample and a credit in
-       the first cycle the ports accept
-   * - ``top_commit_sweep``
-     - commits swept across every cycle around a pick and shadow writes after
-       an accepted commit, with no symbol seeing a mix
-   * - ``top_admission``
-     - enable and commit at 8.5 Msym/s and over the cap refused, with the
-       previous configuration kept
-   * - ``top_partition_write``
-     - a partition write to an enabled channel refused with both channels
-       unchanged
-   * - ``top_repartition``
-     - a disabled channel repartitioned and enabled next to its neighbour,
-       with the neighbour unchanged
-   * - ``top_tready_stall``
-     - ``m_axis_tready`` held low past the block timeout at 96 Msym/s, no
-       overflow, drop counts as expected
-   * - ``top_slow_sink``
-     - a sink returning credits at half the channel's rate, no overflow, drops
-       counted
-   * - ``top_isolation``
-     - one channel fed noise, stalled, reset and reconfigured mid-stream, with
-       every other channel identical to its solo run
    * - ``top_false_lock``
      - a 72-degree state after lock and during acquisition, and tap
        saturation, each declared within 2,000 symbols, and only that channel
