@@ -305,11 +305,26 @@ module sal_egress
       m_axis_tdest
   ));
 
+  // Flops start from random values and take their reset value only at a clock
+  // edge in reset, so these checks wait for such an edge.
+  int unsigned reset_edges;
+  bit          reset_seen;
+
+  initial begin
+    reset_edges = 0;
+    reset_seen  = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
+    reset_seen  <= reset_seen || !rst_n;
+  end
+
   tvalid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+  assert property (@(posedge clk) reset_edges >= 2 |-> !m_axis_tvalid);
 
   tvalid_low_in_restart :
-  assert property (@(posedge clk) credit_restart |-> !m_axis_tvalid && !credit_ready);
+  assert property (@(posedge clk) reset_seen && credit_restart |-> !m_axis_tvalid && !credit_ready);
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assertions
     no_push_when_full :
