@@ -53,16 +53,16 @@ rules and resets), `algorithm.rst` (the bit-exact per-channel algorithm),
 
 ## Use
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, and
-Python 3 with NumPy and SciPy.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Verible, and Python 3 with NumPy and SciPy.
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
 This is the command that continuous integration runs through `.ci/run`.
-Further targets are `make synth` (ASAP7 synthesis and timing),
-`make format` and `make format-check`.
+`make synth` synthesizes and times the design on ASAP7 and is not part of it.
+`make format` and `make format-check` apply and check the Verible format.
 
 ## Measured Results
 
@@ -70,25 +70,42 @@ Each figure below was measured by the make target named with it.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Channels identical to the model, 96 Msym/s mix of all five constellations | every symbol | 36,072 of 36,072 symbols | `make test` (`top_mix16`) |
+| Symbols identical to the model, 96 Msym/s mix of all five constellations | every symbol | 36,072 of 36,072 | `make test` (`top_mix16`) |
 | Channels identical to their solo runs | all sixteen | sixteen of sixteen | `make test` (`top_solo`) |
+| Other channels unchanged by one channel's noise, stall, reset and reconfiguration | bit-identical | fifteen of fifteen | `make test` (`top_isolation`) |
 | Per-channel turnaround, backlogged 8 Msym/s channel | at most 36 cycles | 33 cycles | `make test` (`sal_scheduler`, `top_smoke`) |
-| Eligible-to-slot-start wait, sixteen channels | at most 64 cycles | 51 cycles | `make test` (`sal_scheduler`) |
+| Eligible-to-slot-start wait, sixteen channels eligible at once | at most 64 cycles | 51 cycles | `make test` (`sal_scheduler`) |
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
+| Line and branch coverage of the RTL | 90% | 97.4% of lines, 96.0% of branches | `make coverage` |
+| Mutants killed | 30, at most two waived | 27 of 28 run, two waived as equivalent | `make mutants` |
+| Worst setup slack, slow corner, before placement | no negative slack | -29,349 ps (see known issues) | `make synth` |
+| Standard cells | | 432,811, 63,583 um2 | `make synth` |
 
 ## Known Issues
 
+- `make synth` reports -29,349 ps of setup slack before placement. Every
+  failing path ends on one unbuffered net, the sample RAM write mask, which a
+  flop drives to 512 macro pins. The worst path that avoids nets of more than
+  64 loads has +882 ps. No placement has been run, so the buffered figure is
+  not known. The synthesis run predates the change of the T/2 FIFO storage to
+  a packed register array.
+- No layout has been run. At 432,811 cells the full-size block is far beyond
+  what this machine lays out; a reduced-size or unit-by-unit layout is not set
+  up yet. Hold timing and the fast corner are not reported.
 - Blind acquisition on the documents' channel has not been shown. On the
-  floating-point model, the reset register values never lock at 130 kHz and
-  15 dB, and the best register set found locked three of seven seeded runs
-  within 6,500 symbols. The gain-one acquisition loop slips under noise near
-  the capture bound, the AGC starts far from its final gain, and the plateau
-  rule fires before the equalizer has converged.
+  floating-point model the reset register values never lock at 130 kHz and
+  15 dB, and the best variant found so far, which changes the automatic loop
+  mode, the AGC start and the plateau rule, locks 12 of 15 seeded runs within
+  6,500 symbols. None of those changes is in the design yet.
+- No written test reaches a channel in lock, so the lock and tracking paths
+  are checked against the model only in the engine unit test. The cover points
+  for lock, tap saturation and a credit restart after traffic are listed as
+  unmet in `dv/coverage/unmet.txt`.
 - The false-lock, divergence, acquisition, paper-mode and SER tests of the
   test plan are not written yet.
-- Coverage, formal proofs and mutants do not run in continuous integration
-  yet.
 - The ASAP7 register-file macros are assumed to return the old row on a read
   of the row written in the same cycle. Ingress reads the other half of a
   sample word while the first half is written.
+- Mutant 14 (the plateau comparison) survived the engine unit test and needs a
+  test that reaches exact equality of window powers.
