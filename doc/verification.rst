@@ -96,7 +96,29 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
    * - ``regs_irq``
      - interrupt status bits raised, masked and cleared
 
-3 Planned Tests
+3 Proofs, Coverage and Mutants
+==============================
+
+``make formal`` proves two properties with SymbiYosys on a copy of the package
+reduced to four channels. The scheduler's eligible-to-issue wait stays within
+64 cycles (abc pdr, unbounded), and a context's rows and state are written only
+by the slot of the channel that owns it (k-induction at depth 8). Each harness
+also has cover tasks, which must all be reached. Every property is written a
+second time as concurrent SVA in its module and runs in simulation. At four
+channels the wait proof cannot tell round robin from a fixed priority, because
+a channel stays in flight for longer than four slots.
+
+``make coverage`` rebuilds the tests with line and cover-point coverage, merges
+the data and requires 90% of the RTL's statement blocks and branches.
+Exclusions, each with its reason, are in ``dv/coverage/exclusions.txt``, and
+cover points that no written test reaches yet are in ``dv/coverage/unmet.txt``.
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the RTL and runs the row's test. The rows are deliberate test bugs, drawn once
+with ``shuf`` from a fixed seed, fifteen in control logic and fifteen in the
+datapath. Two rows are waived as equivalent, with the reason in the table.
+
+4 Planned Tests
 ===============
 
 The following tests are part of the plan and are not written yet.
