@@ -119,14 +119,20 @@ package sal_pkg;
 
   // Grid unit, Sato beta and levels per axis, indexed by qam_e
   localparam logic [Z_W-1:0] QAM_GRID[5] = '{
-      Z_W'(2862), Z_W'(2024), Z_W'(1397), Z_W'(1000), Z_W'(694)
+      Z_W'(2862),
+      Z_W'(2024),
+      Z_W'(1397),
+      Z_W'(1000),
+      Z_W'(694)
   };
   localparam logic [Z_W-1:0] QAM_BETA[5] = '{
-      Z_W'(7155), Z_W'(8096), Z_W'(7334), Z_W'(7455), Z_W'(7374)
+      Z_W'(7155),
+      Z_W'(8096),
+      Z_W'(7334),
+      Z_W'(7455),
+      Z_W'(7374)
   };
-  localparam logic [LEVEL_W:0] QAM_LEVELS[5] = '{
-      5'd4, 5'd6, 5'd8, 5'd12, 5'd16
-  };
+  localparam logic [LEVEL_W:0] QAM_LEVELS[5] = '{5'd4, 5'd6, 5'd8, 5'd12, 5'd16};
 
   // --------------------------------------------------------------------------
   // Data types
@@ -267,26 +273,26 @@ package sal_pkg;
 
   // Channel state held in the state array
   typedef struct packed {
-    logic [PHASE_W-1:0]      theta;
-    logic [PHASE_W-1:0]      integ;
-    cplx_t                   pend_err;
-    logic [1:0]              pend_flags;
-    logic [4:0]              pend_mu;
-    logic [3:0]              pend_leak;
-    logic                    locked;
-    logic                    tracking;
-    logic [7:0]              win_count;
-    logic signed [21:0]      eps_sum;
-    logic [28:0]             eps_sq_sum;
-    logic [25:0]             var_sum;
-    logic [27:0]             pwr64;
-    logic [29:0]             pwr256;
-    logic [29:0]             prev_pwr256;
-    logic [15:0]             sat_sum;
-    logic [9:0]              flag_sum;
-    logic [1:0]              lock_run;
-    logic [1:0]              bad_run;
-    logic [7:0]              acq_windows;
+    logic [PHASE_W-1:0] theta;
+    logic [PHASE_W-1:0] integ;
+    cplx_t              pend_err;
+    logic [1:0]         pend_flags;
+    logic [4:0]         pend_mu;
+    logic [3:0]         pend_leak;
+    logic               locked;
+    logic               tracking;
+    logic [7:0]         win_count;
+    logic signed [21:0] eps_sum;
+    logic [28:0]        eps_sq_sum;
+    logic [25:0]        var_sum;
+    logic [27:0]        pwr64;
+    logic [29:0]        pwr256;
+    logic [29:0]        prev_pwr256;
+    logic [15:0]        sat_sum;
+    logic [9:0]         flag_sum;
+    logic [1:0]         lock_run;
+    logic [1:0]         bad_run;
+    logic [7:0]         acq_windows;
   } chan_state_t;
 
   // Slot header handed from the context manager to the engine and carrier
@@ -329,17 +335,17 @@ package sal_pkg;
   } symbol_t;
 
   typedef struct packed {
-    logic        valid;
-    chan_t       channel;
-    gen_t        gen;
-    chan_state_t state;
-    symbol_t     symbol;
-    logic [1:0]  flags;
+    logic                   valid;
+    chan_t                  channel;
+    gen_t                   gen;
+    chan_state_t            state;
+    symbol_t                symbol;
+    logic [1:0]             flags;
     logic [SAT_COUNT_W-1:0] sat_count;
-    logic        window_end;
-    logic [29:0] window_pwr;
-    logic [9:0]  window_flags;
-    logic        declare;
+    logic                   window_end;
+    logic [29:0]            window_pwr;
+    logic [9:0]             window_flags;
+    logic                   declare;
   } retire_t;
 
   typedef struct packed {
@@ -358,7 +364,7 @@ package sal_pkg;
   } ingress_events_t;
 
   typedef struct packed {
-    logic [NUM_CHANNELS-1:0][1:0] drop;  // symbols dropped this cycle
+    logic [NUM_CHANNELS-1:0][1:0] drop;     // symbols dropped this cycle
     logic [NUM_CHANNELS-1:0]      blocked;
   } egress_events_t;
 
