@@ -12,13 +12,23 @@ module tb_sal_engine;
   // Traffic phases: slots, percent of slots filled, channels used, percent of
   // commits with a small step size, per-mille of picks with a requested
   // initialization, threshold style (-1 random, see random_thresholds)
-  localparam int unsigned PHASES = 7;
-  localparam int unsigned PHASE_SLOTS[PHASES] = '{16000, 11000, 16000, 12000, 11000, 16000, 6000};
-  localparam int unsigned PHASE_FILL[PHASES] = '{100, 100, 100, 40, 100, 90, 100};
-  localparam int unsigned PHASE_CHANNELS[PHASES] = '{16, 1, 16, 16, 2, 16, 16};
-  localparam int unsigned PHASE_SMALL_MU[PHASES] = '{10, 0, 40, 10, 10, 5, 0};
-  localparam int unsigned PHASE_INIT[PHASES] = '{2, 0, 4, 0, 1, 3, 0};
-  localparam int PHASE_THRESHOLDS[PHASES] = '{-1, 1, 0, -1, 1, 3, 5};
+  localparam int unsigned PHASES = 8;
+  localparam int unsigned PHASE_SLOTS[PHASES] = '{
+      16000,
+      11000,
+      16000,
+      12000,
+      11000,
+      16000,
+      6000,
+      9500
+  };
+  localparam int unsigned PHASE_FILL[PHASES] = '{100, 100, 100, 40, 100, 90, 100, 100};
+  localparam int unsigned PHASE_CHANNELS[PHASES] = '{16, 1, 16, 16, 2, 16, 16, 8};
+  localparam int unsigned PHASE_SMALL_MU[PHASES] = '{10, 0, 40, 10, 10, 5, 0, 0};
+  localparam int unsigned PHASE_INIT[PHASES] = '{2, 0, 4, 0, 1, 3, 0, 0};
+  localparam int PHASE_THRESHOLDS[PHASES] = '{-1, 1, 0, -1, 1, 3, 5, 6};
+  localparam int GRID_THRESHOLDS = 6;
   localparam int unsigned TOTAL_SLOTS = PHASE_SLOTS.sum();
   localparam int unsigned WATCHDOG_CYCLES = TOTAL_SLOTS * SLOT_CYCLES + PHASES * DRAIN_CYCLES
       + 1000;
@@ -139,6 +149,9 @@ module tb_sal_engine;
   int unsigned     channel_limit;
   int unsigned     small_mu_percent;
   int unsigned     init_permille;
+  bit              grid_phase;
+  chan_cfg_t       grid_cfg         [NUM_CHANNELS];
+  bit              grid_commit      [NUM_CHANNELS];
 
   // Statistics
   int unsigned     errors;
@@ -172,7 +185,9 @@ module tb_sal_engine;
   // ==========================================================================
   // Styles: 0 locks easily and never unlocks, 1 and 2 declare often, 3 has
   // the reset values, 4 is random, 5 puts every threshold at zero so that
-  // constant inputs meet the comparisons at equality
+  // constant inputs meet the comparisons at equality, 6 leaves the plateau
+  // rule as the only way to declare and keeps a channel with eps noise from
+  // locking
   function automatic global_cfg_t random_thresholds(input int kind);
     global_cfg_t value;
     value = glb;
@@ -196,6 +211,15 @@ module tb_sal_engine;
         value.plateau_shift = 4'($urandom_range(15));
         value.sat_limit = 16'($urandom_range(199));
         value.acq_timeout = 8'($urandom_range(3));
+      end
+      6: begin
+        value.lock_var = '0;
+        value.unlock_var = '1;
+        value.lock_pwr = 28'($urandom());
+        value.unlock_pwr = '1;
+        value.plateau_shift = 4'($urandom_range(15));
+        value.sat_limit = '1;
+        value.acq_timeout = '1;
       end
       5: begin
         value.lock_var = '0;
@@ -332,12 +356,31 @@ module tb_sal_engine;
     return sample;
   endfunction
 
+  // Grid style: inner points at the nearest sample to v G / 16, so that the
+  // decision error stays well below the 32 units that would make q nonzero
+  function automatic t2_pair_t grid_pair(input qam_e qam);
+    int       grid;
+    int       level_i;
+    int       level_q;
+    t2_pair_t pair;
+    grid = int'(QAM_G[int'(qam)]);
+    level_i = chance(50) ? 1 : -1;
+    level_q = chance(50) ? 1 : -1;
+    pair.newer.i = T2_W'((level_i * grid + 8) >>> 4);
+    pair.newer.q = T2_W'((level_q * grid + 8) >>> 4);
+    pair.older = pair.newer;
+    return pair;
+  endfunction
+
   function automatic t2_pair_t source_pair(input chan_t channel, input qam_e qam);
     int       levels;
     int       corner;
     int       level_i;
     int       level_q;
     t2_pair_t pair;
+    if (style[channel] == "grid") begin
+      return grid_pair(qam);
+    end
     levels = int'(QAM_L[int'(qam)]);
     corner = int'(QAM_CORNER[int'(qam)]);
     do begin
@@ -381,20 +424,27 @@ module tb_sal_engine;
   endfunction
 
   task automatic pick_channel(input chan_t channel);
-    slot_record record;
-    chan_cfg_t  cfg_next;
-    bit         commit;
+    slot_record  record;
+    chan_cfg_t   cfg_next;
+    chan_state_t prior;
+    bit          commit;
 
     // Requests sampled at the pick
-    commit   = chance(2);
-    cfg_next = commit ? random_cfg() : active_cfg[channel];
+    if (grid_phase) begin
+      commit = grid_commit[channel];
+      cfg_next = commit ? grid_cfg[channel] : active_cfg[channel];
+      grid_commit[channel] = 1'b0;
+    end else begin
+      commit   = chance(2);
+      cfg_next = commit ? random_cfg() : active_cfg[channel];
+    end
     if ($urandom_range(999) < init_permille) begin
       init_due[channel]   = INIT_FULL;
       generation[channel] = generation[channel] + 1'b1;
     end else if ($urandom_range(999) < init_permille && init_due[channel] == INIT_NONE) begin
       init_due[channel] = INIT_REACQ;
     end
-    if (chance(1)) begin
+    if (chance(1) && !grid_phase) begin
       restyle(channel);
     end
 
@@ -416,8 +466,12 @@ module tb_sal_engine;
     if (init_due[channel] != INIT_NONE) begin
       model[channel].init(init_due[channel], int'(cfg_next.ref_tap));
     end
+    prior = model[channel].st;
     record.result =
         model[channel].symbol(record.header.fresh.older, record.header.fresh.newer, glb);
+    if (grid_phase) begin
+      note_plateau(record.result, prior);
+    end
     record.result.init = init_due[channel];
     for (int r = 0; r < NUM_ROWS; r++) begin
       record.expected_rows[r] = model[channel].row(r);
@@ -437,6 +491,30 @@ module tb_sal_engine;
     write_queue.push_back(record);
     note_cover(record);
   endtask
+
+  // A declaration that only the equality case of the plateau rule produces:
+  // the window is bad at equality, the run of bad windows reaches two, and
+  // neither the saturation limit nor the timeout declares
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic void note_plateau(input sal_eng_result_t result, input chan_state_t prior);
+    longint prev;
+    longint limit;
+    longint saturation;
+    if (!result.window_end) begin
+      return;
+    end
+    hits["grid window"]++;
+    if (result.window_pwr == 0) hits["grid zero window"]++;
+    prev = longint'(prior.prev_pwr256);
+    limit = prev - (prev >> glb.plateau_shift);
+    saturation = longint'(prior.sat_sum) + longint'(result.sat_count);
+    if (result.declare && !prior.locked && prior.bad_run == 2'd1
+        && longint'(result.window_pwr) == limit && saturation <= longint'(glb.sat_limit)
+        && longint'(prior.acq_windows) + 1 < longint'(glb.acq_timeout)) begin
+      hits["plateau equality"]++;
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic void note_cover(input slot_record record);
     sal_eng_result_t result;
@@ -760,6 +838,32 @@ module tb_sal_engine;
       channel_limit = PHASE_CHANNELS[phase];
       small_mu_percent = PHASE_SMALL_MU[phase];
       init_permille = PHASE_INIT[phase];
+      grid_phase = PHASE_THRESHOLDS[phase] == GRID_THRESHOLDS;
+      // Grid channels are committed and fully initialized at their first pick.
+      // On these three grids the rounding leaves a spread of eps that keeps
+      // LOCK_VAR = 0 out of reach, and a reference tap of 0 or 1 gives the
+      // first window zero power, so the third window declares.
+      if (grid_phase) begin
+        for (int c = 0; c < channel_limit; c++) begin
+          grid_cfg[c] = random_cfg();
+          case ($urandom_range(
+              2
+          ))
+            0: grid_cfg[c].qam = QAM32;
+            1: grid_cfg[c].qam = QAM128;
+            default: grid_cfg[c].qam = QAM256;
+          endcase
+          grid_cfg[c].mu_acq = 5'($urandom_range(31, 20));
+          grid_cfg[c].mu_trk = 5'($urandom_range(31, 20));
+          grid_cfg[c].leak = '0;
+          grid_cfg[c].ref_tap = TAP_IDX_W'($urandom_range(1));
+          grid_cfg[c].loop_mode = chance(50) ? LOOP_ACQ : LOOP_AUTO;
+          grid_commit[c] = 1'b1;
+          init_due[c] = INIT_FULL;
+          generation[c] = generation[c] + 1'b1;
+          style[c] = "grid";
+        end
+      end
       if (PHASE_THRESHOLDS[phase] == 5) begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           style[c] = chance(50) ? "zero" : "clean";
@@ -775,6 +879,9 @@ module tb_sal_engine;
       repeat (DRAIN_CYCLES) run_cycle(1'b0);
       if (flight.size() != 0 || write_queue.size() != 0) begin
         fail_case($sformatf("%0d symbols still in flight after the drain", flight.size()));
+      end
+      if (grid_phase && !hits.exists("plateau equality")) begin
+        $fatal(1, "FAIL: phase %0d never declared on a plateau equality", phase);
       end
     end
 
