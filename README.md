@@ -79,7 +79,7 @@ Each figure below was measured by the make target named with it.
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
 | Eligible-to-issue wait and context ownership, four channels | proved | proved without a depth bound (PDR; k-induction at depth 8) | `make formal` |
 | Line and branch coverage of the RTL | 90% | 97.4% of lines, 96.0% of branches | `make coverage` |
-| Mutants killed | 30, at most two waived | 27 of 28 run, two waived as equivalent | `make mutants` |
+| Mutants killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
 | Worst setup slack, slow corner, before placement | no negative slack | -29,349 ps (see known issues) | `make synth` |
 | Standard cells | | 432,811, 63,583 um2 | `make synth` |
 
@@ -108,5 +108,3 @@ Each figure below was measured by the make target named with it.
 - The ASAP7 register-file macros are assumed to return the old row on a read
   of the row written in the same cycle. Ingress reads the other half of a
   sample word while the first half is written.
-- Mutant 14 (the plateau comparison) survived the engine unit test and needs a
-  test that reaches exact equality of window powers.
