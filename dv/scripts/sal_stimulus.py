@@ -2,7 +2,7 @@
 # ============================================================================
 # sal_stimulus.py: fixed-seed QAM channel stimulus generator
 # ============================================================================
-"""Fixed-seed QAM stimulus for the Salerno-DEMOD testbenches.
+"""Fixed-seed QAM stimulus for the Salerno-DEMOD testbenches, in NumPy and SciPy.
 
 Usage:
     sal_stimulus.py --case dv/tests/cases/NAME.json --out build/stim/NAME
@@ -28,6 +28,7 @@ import pathlib
 import sys
 
 import numpy as np
+from scipy import signal
 
 # ============================================================================
 # Defaults and limits
@@ -215,7 +216,7 @@ def matched_filter(samples, config):
     span = config["span_symbols"]
     lags = np.arange(-span * SAMPLES_PER_SYMBOL, span * SAMPLES_PER_SYMBOL + 1) / SAMPLES_PER_SYMBOL
     taps = rrc_pulse(lags, config["rolloff"]) / SAMPLES_PER_SYMBOL
-    return np.convolve(samples, taps, mode="same")
+    return signal.convolve(samples, taps, mode="same", method="direct")
 
 
 def quantize(samples, rms):
