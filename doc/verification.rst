@@ -96,6 +96,46 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
    * - ``regs_irq``
      - interrupt status bits raised, masked and cleared
 
+2.1 Abnormal Conditions
+-----------------------
+
+Every row of the abnormal-condition table of *Salerno-DEMOD Interface*,
+section 5, is reached by the tests below.
+
+.. list-table:: Abnormal conditions and their tests
+   :header-rows: 1
+
+   * - Condition
+     - Tests
+   * - sample for a full partition
+     - ``regs_partition``, ``regs_irq``
+   * - sample for a disabled channel or one in reset
+     - ``top_chan_reset``, ``top_isolation``
+   * - T/2 FIFO full
+     - ``sal_frontend``
+   * - channel without sink credit
+     - ``top_mix16``, ``top_chan_reset``
+   * - channel unable to send for ``BLOCK_TIMEOUT`` cycles
+     - ``top_tready_stall``, ``top_isolation``, ``regs_irq``
+   * - retiring symbol finds its queue full
+     - ``top_slow_sink``
+   * - enable or commit over admission
+     - ``regs_admission``
+   * - enable with an invalid partition
+     - ``regs_partition``
+   * - write to ``PART`` of an enabled channel
+     - ``regs_partition``
+   * - tap saturation
+     - ``sal_engine``
+   * - false lock, divergence or acquisition timeout
+     - ``sal_engine``, ``regs_irq`` (acquisition timeout on noise)
+   * - APB access to an unmapped address
+     - ``regs_map``
+   * - ``rst_n`` asserted
+     - ``regs_reset``
+   * - per-channel reset
+     - ``top_chan_reset``, ``top_isolation``
+
 3 Proofs, Coverage and Mutants
 ==============================
 
