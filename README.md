@@ -78,7 +78,7 @@ Each figure below was measured by the make target named with it.
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
 | Eligible-to-issue wait and context ownership, four channels | proved | proved without a depth bound (PDR; k-induction at depth 8) | `make formal` |
-| Line and branch coverage of the RTL | 90% | 97.4% of lines, 96.0% of branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.9% of lines, 98.7% of branches | `make coverage` |
 | Mutants killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
 | Worst setup slack, slow corner, before placement | no negative slack | -29,349 ps (see known issues) | `make synth` |
 | Standard cells | | 432,811, 63,583 um2 | `make synth` |
