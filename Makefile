@@ -161,7 +161,7 @@ top_run = $(TOP_TB_SIM) $(SIM_FLAGS) $(1) > $(2) 2>&1 \
 TESTS += top_smoke
 top_smoke_TOP   := tb_sal_demod
 top_smoke_FILES := $(TOP_TB_FILES)
-top_smoke_FLAGS := +incdir+dv/model
+top_smoke_FLAGS := +incdir+dv/model +incdir+dv/top
 top_smoke_ARGS  := +test=smoke +seed=1 +stim=$(BUILD_DIR)/stim/smoke
 $(BUILD_DIR)/top_smoke/status: $(BUILD_DIR)/stim/smoke/done
 

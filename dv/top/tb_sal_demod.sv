@@ -1529,7 +1529,9 @@ module tb_sal_demod;
         sink.credit_gap_percent = 20;
       end
       default: begin
-        $fatal(1, "FAIL: unknown test '%s'", test_name);
+        if (!acq_profile() && !scenario_profile()) begin
+          $fatal(1, "FAIL: unknown test '%s'", test_name);
+        end
       end
     endcase
     if (test_name == "solo" && (solo < 0 || solo >= int'(NUM_CHANNELS))) begin
@@ -1794,13 +1796,28 @@ module tb_sal_demod;
         "tready_stall": test_tready_stall();
         "slow_sink": test_slow_sink();
         "commit_sweep": test_commit_sweep();
-        default: fail("no sequence for this test");
+        default: begin
+          bit handled;
+          acq_test(handled);
+          if (!handled) begin
+            scenario_test(handled);
+          end
+          if (!handled) begin
+            fail("no sequence for this test");
+          end
+        end
       endcase
       board.close_dumps();
     end
     $display("PASS");
     $finish;
   end
+
+  // ==========================================================================
+  // Acquisition and scenario tests
+  // ==========================================================================
+  `include "sal_acq_tests.svh"
+  `include "sal_scenario_tests.svh"
 
 `ifdef SAL_COVER
   `include "sal_cover.svh"
