@@ -89,6 +89,9 @@ sample and produces at most one T/2 sample.
    * - ``step_adj``, NCO step correction
      - 32
      - 0
+   * - ``agc_count``, raw samples taken since the channel's reset
+     - 12 unsigned
+     - 0
 
 A pass runs when ``need > 0`` and a raw sample is waiting, or when ``need = 0``.
 The front end also requires room for one sample in the channel's T/2 FIFO.
@@ -103,11 +106,20 @@ applies the gain::
     a.q   = sat12(round(x.q * gain, 14))
     p     = a.i^2 + a.q^2
     err   = AGC_TARGET - p
-    gain' = min(max(gain + (err >>> agc_shift), 1), 2^18 - 1)
+    shift = (agc_count < AGC_FAST_LEN) ? AGC_FAST_SHIFT : agc_shift
+    gain' = min(max(gain + (err >>> shift), 1), 2^18 - 1)
+    agc_count' = min(agc_count + 1, 4095)
 
 The history shifts (``h3 = h2``, ``h2 = h1``, ``h1 = h0``, ``h0 = a``) and
 ``need`` decreases by one. The gain used for ``a`` is the gain before this
-update. ``AGC_TARGET`` is global and ``agc_shift`` is per channel.
+update. ``AGC_TARGET``, ``AGC_FAST_LEN`` and ``AGC_FAST_SHIFT`` are global and
+``agc_shift`` is per channel.
+
+The first ``AGC_FAST_LEN`` raw samples after a channel's reset or enable use
+the shorter fast-start shift, so that the gain reaches the signal level (about
+0.2 of unity on the documents' channel) before the equalizer and the carrier
+loop depend on it. A reacquire does not restart the count, because it leaves
+the front end alone. ``AGC_FAST_LEN = 0`` disables the fast start.
 
 2.3 Cubic Farrow Interpolator
 -----------------------------
@@ -357,7 +369,16 @@ The decision error and the Sato-like error are::
 
 The flag of a component is set when ``sgn(ed)`` equals ``sgn(es)`` for that
 component. The gated error ``g`` keeps ``e`` in components whose flag is set and
-is zero elsewhere. ``g``, both flags, the symbol's step size and the leak shift
+is zero elsewhere.
+
+During the equalizer hold both flags are forced clear: when the symbol's
+``age`` (5.1) is below ``EQ_HOLD``, ``f.i = f.q = 0`` and ``g = 0`` whatever the
+signs. A forced-clear flag is an ordinary clear flag everywhere else, so the
+next slot applies neither the LMS term nor the leakage and the update-rate
+count does not include it. The hold keeps the centre spike while the carrier
+loop pulls in, and ``EQ_HOLD = 0`` disables it.
+
+``g``, both flags, the symbol's step size and the leak shift
 are stored as the pending update for the channel's next slot. The step size is
 ``mu_trk`` when ``locked`` is set at the start of this symbol and ``mu_acq``
 otherwise. The leak shift is the ``leak`` field of the symbol's configuration.
@@ -392,16 +413,46 @@ of the imaginary part of the unit vector ``u / |u|``::
 4.6 Phase Loop
 --------------
 
-``E = eps * 2^8`` is the detector output as a 24-bit angle. The loop runs in
-gain-one mode when the channel's loop mode is acquisition, or automatic while
-the channel is not tracking. It runs as a proportional-integral loop when the
-mode is tracking, or automatic while the channel is tracking::
+``E = eps * 2^8`` is the detector output as a 24-bit angle. The loop takes one
+of three forms, chosen per symbol from the loop mode and the ``tracking`` bit
+at the start of the symbol::
 
     gain-one:  theta' = wrap24(theta + E)
-    PI:        integ' = wrap24(integ + (E >>> loop_ki))
-               theta' = wrap24(theta + (E >>> loop_kp) + integ')
+    PI:        integ' = wrap24(integ + (E >>> ki))
+               theta' = wrap24(theta + (E >>> kp) + integ')
 
-In gain-one mode the phase accumulator is exactly the running sum of detector
+.. list-table:: Loop form and gains by mode
+   :header-rows: 1
+
+   * - ``loop_mode``
+     - Before lock (``tracking = 0``)
+     - After lock (``tracking = 1``)
+     - Lock statistic
+   * - 0 ``ACQ``
+     - gain-one
+     - gain-one
+     - eps variance
+   * - 1 ``TRK``
+     - PI, ``loop_kp``, ``loop_ki``
+     - PI, ``loop_kp``, ``loop_ki``
+     - decision-error power
+   * - 2 ``AUTO``
+     - PI, ``acq_kp``, ``acq_ki``
+     - PI, ``loop_kp``, ``loop_ki``
+     - decision-error power
+   * - 3 ``AUTO_GAIN1``
+     - gain-one
+     - PI, ``loop_kp``, ``loop_ki``
+     - eps variance
+
+``tracking`` is set at initialization when the mode is ``TRK`` and at lock in
+``AUTO`` and ``AUTO_GAIN1`` (5.1). In ``AUTO`` the gear shift at lock changes
+only the gains: both gain sets act on the same integrator, so the frequency
+estimate carries over. In ``AUTO_GAIN1`` the integrator is seeded at lock from
+the mean detector output of the last lock window, because the gain-one loop
+has no integrator of its own.
+
+In gain-one form the phase accumulator is exactly the running sum of detector
 outputs, which is the documents' recursion for the rotated boundary. Symbol
 ``k`` is derotated with ``theta(k)`` and produces ``theta(k+1)``.
 
@@ -413,14 +464,23 @@ outputs, which is the documents' recursion for the rotated boundary. Symbol
 
 Each symbol updates its channel's lock detector from this symbol's ``eps``, its
 saturated decision error ``e`` and the saturation count ``sat`` of its slot.
-``locked`` and ``trk`` (the loop runs as a PI loop, as defined in 4.6) are the
-values at the start of the symbol. Updates are applied in the order below, and
-the state written back is the result. Widths are those of the state array in
-``sal_pkg``; no sum can overflow its field.
+``PWR_SHIFT`` is 11, 10, 9, 8 and 7 for 16-, 32-, 64-, 128- and 256-QAM (11 for
+the reserved codes). The grid unit of each constellation is set so that the
+AGC target gives the same mean power, so a denser constellation has a smaller
+grid unit, and the shift brings the decision-error power of every
+constellation to the grid units of 32-QAM within 7%. One set of thresholds then
+serves every constellation, and the clamp keeps every window sum within its
+field. ``locked`` is the value at the start of the symbol, and ``pwr_stat`` is set
+when the mode's lock statistic in 4.6 is the decision-error power (``TRK`` and
+``AUTO``). The hold of 4.4 and the plateau index use ``age`` and
+``acq_windows`` as they are at the start of the symbol.
+Updates are applied in the order below, and the state written back is the
+result. Widths are those of the state array in ``sal_pkg``, and no sum can
+overflow its field. ``H`` is ``min(PLATEAU_HORIZON, 4)``.
 
 ::
 
-    q           = (e.i^2 + e.q^2) >> 10
+    q           = min((e.i^2 + e.q^2) >> PWR_SHIFT[qam], 2^21 - 1)
     eps_sum    += eps
     eps_sq_sum += (eps * eps) >> 8
     pwr64      += q
@@ -434,7 +494,7 @@ the state written back is the result. Widths are those of the state array in
         mean     = eps_sum >>> 6
         var64    = max((eps_sq_sum >> 6) - ((mean * mean) >> 8), 0)
         var_sum += var64
-        good     = trk ? (pwr64 <= LOCK_PWR) : (var64 <= LOCK_VAR)
+        good     = pwr_stat ? (pwr64 <= LOCK_PWR) : (var64 <= LOCK_VAR)
         if not locked:
             lock_run = good ? min(lock_run + 1, 2) : 0
             lock_now = (lock_run == 2)
@@ -443,9 +503,12 @@ the state written back is the result. Widths are those of the state array in
 
     if win_count == 255:                          # end of a 256-symbol window
         if locked:
-            bad = trk ? (pwr256 > UNLOCK_PWR) : (var_sum > UNLOCK_VAR)
+            bad = pwr_stat ? (pwr256 > UNLOCK_PWR) : (var_sum > UNLOCK_VAR)
         else:
-            bad = pwr256 >= prev_pwr256 - (prev_pwr256 >> PLATEAU_SHIFT)
+            j     = acq_windows                   # this window's index
+            ref   = pwr_hist[H - 1]               # the window H earlier
+            armed = H > 0 and j >= H and (j - H) * 256 >= EQ_HOLD + PLATEAU_ARM
+            bad   = armed and pwr256 >= ref - (ref >> PLATEAU_SHIFT)
             acq_windows = min(acq_windows + 1, 255)
         bad_run = bad ? min(bad_run + 1, 2) : 0
         if bad_run == 2 or sat_sum > SAT_LIMIT:
@@ -453,29 +516,42 @@ the state written back is the result. Widths are those of the state array in
         if not locked and acq_windows >= ACQ_TIMEOUT:
             declare = 1
         report pwr256 as MER and flag_sum as UPDATE_RATE
-        prev_pwr256 = pwr256
+        pwr_hist = {pwr_hist[2], pwr_hist[1], pwr_hist[0], pwr256}
         pwr256 = var_sum = sat_sum = flag_sum = 0
 
     win_count = wrap8(win_count + 1)
+    age       = min(age + 1, 4095)
 
     if declare:
         locked = 0, lock_run = 0, bad_run = 0, acq_windows = 0
     elif lock_now:
         locked = 1, lock_run = 0, bad_run = 0, acq_windows = 0
-        if loop_mode == AUTO and not trk:
+        if loop_mode == AUTO:
+            tracking = 1
+        if loop_mode == AUTO_GAIN1:
             tracking = 1
             integ    = seed
 
-When the integrator is seeded, the seed replaces the integrator value that the
-phase loop of 4.6 produced for this symbol; ``theta`` keeps the value the loop
-produced. A declaration wins over a lock on the same symbol.
+``pwr_hist[0]`` is the newest completed window. When the integrator is seeded,
+the seed replaces the integrator value that the phase loop of 4.6 produced for
+this symbol, and ``theta`` keeps the value the loop produced. A declaration
+wins over a lock on the same symbol.
 
-In acquisition the gain-one loop lags by the per-symbol offset, so the decision
-error carries a standing rotation and does not separate a true lock from a
-72-degree state. Lock is therefore qualified on the spread of ``eps`` while the
-loop runs with gain one, and on the decision-error power while it tracks. The
-plateau rule catches a channel that settles into a false state without ever
-locking, and the acquisition timeout is only a backstop.
+A gain-one loop lags by the per-symbol offset, so the decision error carries a
+standing rotation of up to pi/18 and does not separate a true lock from a
+72-degree state. Lock is therefore qualified on the spread of ``eps`` in the
+gain-one modes and on the decision-error power in the modes that run a PI loop
+from the start. A rotated constellation that is not a symmetry of the grid has
+a large decision-error power, so a 72-degree state cannot qualify there.
+
+The plateau rule catches a channel that settles into a false state without
+ever locking. It is armed by symbol count rather than by a power level,
+because a 72-degree state and the unequalized start have nearly the same
+decision-error power. No window that starts before ``EQ_HOLD + PLATEAU_ARM``
+symbols after initialization is compared, and each window is compared with
+the one ``H`` windows earlier, so that the slow and noisy early convergence of
+the equalizer still shows as improvement. The acquisition timeout is only a
+backstop.
 
 5.2 Declaration
 ---------------
@@ -498,18 +574,24 @@ the symbol that follows it. Other channels are not affected.
      - Reset value
    * - ``LOCK_VAR``
      - 24
-     - 2048
+     - 10240
    * - ``UNLOCK_VAR``
      - 26
-     - 32768
+     - 49152
    * - ``LOCK_PWR``
      - 28
-     - 65536
+     - 81920
    * - ``UNLOCK_PWR``
      - 30
-     - 1048576
+     - 524288
    * - ``PLATEAU_SHIFT``
      - 4
+     - 4
+   * - ``PLATEAU_ARM``, symbols after the hold
+     - 12
+     - 4095
+   * - ``PLATEAU_HORIZON``, in 256-symbol windows
+     - 3
      - 4
    * - ``SAT_LIMIT``
      - 16
@@ -518,8 +600,25 @@ the symbol that follows it. Other channels are not affected.
      - 8
      - 32
 
-The reset values are first estimates and are to be set on the floating-point
-model.
+.. list-table:: Start-up aids (global registers)
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Reset value
+   * - ``AGC_FAST_LEN``, raw samples
+     - 12
+     - 256
+   * - ``AGC_FAST_SHIFT``
+     - 5
+     - 10
+   * - ``EQ_HOLD``, symbols
+     - 12
+     - 256
+
+The reset values of the thresholds, the aids and the acquisition gains were set
+on the floating-point model over the acquisition set of the verification
+document.
 
 6 Initialization
 ================
@@ -551,11 +650,23 @@ is the first symbol processed with the initial context.
    * - window statistics, ``win_count``, ``lock_run``, ``bad_run``, ``acq_windows``
      - zero
      - zero
-   * - ``prev_pwr256``
+   * - ``pwr_hist``
      - all ones
      - all ones
+   * - ``age``
+     - zero
+     - zero
 
-When the loop mode is tracking, the channel tracks from its first symbol.
+``tracking`` is initialized to one when the loop mode is ``TRK`` and to zero
+otherwise, so a ``TRK`` channel tracks from its first symbol. Every
+initialization starts the equalizer hold again.
+
+A committed change of ``loop_mode`` or ``qam`` requests a reacquire at the
+pick that applies it, because the loop and lock state of the old mode do not
+fit the new one (a gain-one lock has no integrator, and a PI lock would carry
+the gain-one lag back into a gain-one loop). A commit that changes only the
+rate, step sizes, leak, reference tap, gains or ``auto_reacq`` applies at its
+pick with no initialization.
 
 7 Output Symbol
 ===============

@@ -304,22 +304,22 @@ value, cleared by any write).
    * - 0x044
      - ``LOCK_VAR``
      - RW, static
-     - 2048
+     - 10240
      - 23:0
    * - 0x048
      - ``UNLOCK_VAR``
      - RW, static
-     - 32768
+     - 49152
      - 25:0
    * - 0x04C
      - ``LOCK_PWR``
      - RW, static
-     - 65536
+     - 81920
      - 27:0
    * - 0x050
      - ``UNLOCK_PWR``
      - RW, static
-     - 1048576
+     - 524288
      - 29:0
    * - 0x054
      - ``LOCK_MISC``
@@ -331,6 +331,21 @@ value, cleared by any write).
      - RW, static
      - 64
      - 15:0
+   * - 0x05C
+     - ``AGC_FAST``
+     - RW, static
+     - 0x000A0100
+     - 11:0 ``AGC_FAST_LEN``, 20:16 ``AGC_FAST_SHIFT``
+   * - 0x060
+     - ``EQ_HOLD``
+     - RW, static
+     - 256
+     - 11:0 symbols of equalizer hold after every initialization
+   * - 0x064
+     - ``PLATEAU``
+     - RW, static
+     - 0x00040FFF
+     - 11:0 ``PLATEAU_ARM``, 18:16 ``PLATEAU_HORIZON``
 
 Global registers marked static can be written only while every channel is
 disabled. A write while any channel is enabled is refused with ``pslverr`` and
@@ -353,13 +368,13 @@ sets ``IRQ_STATUS`` bit 5.
    * - 0x04
      - ``CFG1``
      - RW, shadow
-     - 0x0700100E
+     - 0x0700100F
      - 4:0 ``mu_acq``, 12:8 ``mu_trk``, 19:16 ``leak``, 29:24 ``ref_tap``
    * - 0x08
      - ``CFG2``
      - RW, shadow
-     - 0x00000802
-     - 3:0 ``loop_kp``, 12:8 ``loop_ki``
+     - 0x07010A04
+     - 3:0 ``loop_kp``, 12:8 ``loop_ki``, 19:16 ``acq_kp``, 28:24 ``acq_ki``
    * - 0x0C
      - ``ACTIVE0``
      - RO
@@ -445,8 +460,9 @@ reads 1.
 ----------------------------
 
 ``qam`` codes 0 to 4 select 16-, 32-, 64-, 128- and 256-QAM. Codes 5 to 7 are
-reserved and slice as 16-QAM. ``loop_mode`` 0, 1 and 2 select acquisition,
-tracking and automatic, and the reserved code 3 runs as acquisition.
+reserved and slice as 16-QAM. ``loop_mode`` 0 to 3 select ``ACQ``, ``TRK``,
+``AUTO`` and ``AUTO_GAIN1`` as defined in the algorithm specification, section
+4.6. ``acq_kp`` and ``acq_ki`` are the gains of the ``AUTO`` loop before lock.
 ``ref_tap`` selects the tap that holds the initial spike. It is odd by default
 because odd delay-line positions hold the on-time samples. Values 48 to 63 are
 reserved.
@@ -458,7 +474,9 @@ completion cycle. When it passes, the whole shadow set is copied into the
 channel's pending set and ``PENDING`` bit ``c`` is set. Later shadow writes do
 not reach the pending set. At the channel's next pick the pending set becomes
 the active set, the scheduler's rate and the symbol's configuration switch
-together, and ``PENDING`` clears. A commit is refused, with ``ADMIT_ERR`` bit
+together, and ``PENDING`` clears. When the applied set changes ``loop_mode`` or ``qam``,
+that pick also applies a reacquire initialization (4.3), unless a full
+initialization is due at it. A commit is refused, with ``ADMIT_ERR`` bit
 ``c`` and ``IRQ_STATUS`` bit 1, when admission fails or a commit is already
 pending. A refused commit changes nothing else. A commit for a disabled channel
 has no effect. A write that commits or enables several channels at once is

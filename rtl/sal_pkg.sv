@@ -57,6 +57,12 @@ package sal_pkg;
   localparam logic [CREDIT_W-1:0] CREDIT_ONE = CREDIT_W'(1) << RATE_FRAC_W;
   localparam logic [CREDIT_W-1:0] CREDIT_BURST = CREDIT_W'(4) << RATE_FRAC_W;
 
+  // Lock detector and start-up aids
+  localparam int unsigned PWR256_W = 30;
+  localparam int unsigned PWR_HIST_DEPTH = 4;
+  localparam int unsigned AGE_W = 12;
+  localparam int unsigned AID_COUNT_W = 12;
+
   // --------------------------------------------------------------------------
   // Algorithm constants
   // --------------------------------------------------------------------------
@@ -106,9 +112,10 @@ package sal_pkg;
   } qam_e;
 
   typedef enum logic [1:0] {
-    LOOP_ACQ  = 2'd0,
-    LOOP_TRK  = 2'd1,
-    LOOP_AUTO = 2'd2
+    LOOP_ACQ        = 2'd0,
+    LOOP_TRK        = 2'd1,
+    LOOP_AUTO       = 2'd2,
+    LOOP_AUTO_GAIN1 = 2'd3
   } loop_mode_e;
 
   typedef enum logic [1:0] {
@@ -133,6 +140,10 @@ package sal_pkg;
       Z_W'(7374)
   };
   localparam logic [LEVEL_W:0] QAM_LEVELS[5] = '{5'd4, 5'd6, 5'd8, 5'd12, 5'd16};
+
+  // Decision-error power shift per constellation, to 32-QAM grid units
+  localparam int unsigned ERR_POWER_W = 21;
+  localparam logic [3:0] QAM_PWR_SHIFT[5] = '{4'd11, 4'd10, 4'd9, 4'd8, 4'd7};
 
   // --------------------------------------------------------------------------
   // Data types
@@ -174,6 +185,8 @@ package sal_pkg;
     loop_mode_e           loop_mode;
     logic [3:0]           loop_kp;
     logic [4:0]           loop_ki;
+    logic [3:0]           acq_kp;
+    logic [4:0]           acq_ki;
     logic                 auto_reacq;
   } chan_cfg_t;
 
@@ -197,6 +210,11 @@ package sal_pkg;
     logic [15:0]             sat_limit;
     logic [7:0]              acq_timeout;
     logic [15:0]             block_timeout;
+    logic [AID_COUNT_W-1:0]  agc_fast_len;
+    logic [4:0]              agc_fast_shift;
+    logic [AID_COUNT_W-1:0]  eq_hold;
+    logic [AID_COUNT_W-1:0]  plateau_arm;
+    logic [2:0]              plateau_horizon;
   } global_cfg_t;
 
   // The block's configuration as seen by the units
@@ -248,6 +266,7 @@ package sal_pkg;
     t2_t                          mid;
     logic signed [TR_INTEG_W-1:0] integ;
     logic signed [TR_INTEG_W-1:0] step_adj;
+    logic [AID_COUNT_W-1:0]       agc_count;
   } fe_state_t;
 
   // --------------------------------------------------------------------------
@@ -273,26 +292,27 @@ package sal_pkg;
 
   // Channel state held in the state array
   typedef struct packed {
-    logic [PHASE_W-1:0] theta;
-    logic [PHASE_W-1:0] integ;
-    cplx_t              pend_err;
-    logic [1:0]         pend_flags;
-    logic [4:0]         pend_mu;
-    logic [3:0]         pend_leak;
-    logic               locked;
-    logic               tracking;
-    logic [7:0]         win_count;
-    logic signed [21:0] eps_sum;
-    logic [28:0]        eps_sq_sum;
-    logic [25:0]        var_sum;
-    logic [27:0]        pwr64;
-    logic [29:0]        pwr256;
-    logic [29:0]        prev_pwr256;
-    logic [15:0]        sat_sum;
-    logic [9:0]         flag_sum;
-    logic [1:0]         lock_run;
-    logic [1:0]         bad_run;
-    logic [7:0]         acq_windows;
+    logic [PHASE_W-1:0]                      theta;
+    logic [PHASE_W-1:0]                      integ;
+    cplx_t                                   pend_err;
+    logic [1:0]                              pend_flags;
+    logic [4:0]                              pend_mu;
+    logic [3:0]                              pend_leak;
+    logic                                    locked;
+    logic                                    tracking;
+    logic [7:0]                              win_count;
+    logic signed [21:0]                      eps_sum;
+    logic [28:0]                             eps_sq_sum;
+    logic [25:0]                             var_sum;
+    logic [27:0]                             pwr64;
+    logic [PWR256_W-1:0]                     pwr256;
+    logic [PWR_HIST_DEPTH-1:0][PWR256_W-1:0] pwr_hist;
+    logic [AGE_W-1:0]                        age;
+    logic [15:0]                             sat_sum;
+    logic [9:0]                              flag_sum;
+    logic [1:0]                              lock_run;
+    logic [1:0]                              bad_run;
+    logic [7:0]                              acq_windows;
   } chan_state_t;
 
   // Slot header handed from the context manager to the engine and carrier
