@@ -14,7 +14,7 @@ repo_dir=$(cd "$model_dir/../.." && pwd)
 
 mkdir -p "$build_dir"
 python3 "$model_dir/sal_model_ref.py" --out "$build_dir/vectors" --seed "$seed" \
-  --symbols 5000 --samples 20000
+  --symbols 12000 --samples 20000
 
 verilator --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
@@ -25,5 +25,5 @@ verilator --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps \
   > "$build_dir/build.log" 2>&1 || { tail -n 20 "$build_dir/build.log"; exit 1; }
 
 "$build_dir/obj/sim" +verilator+rand+reset+2 +vectors="$build_dir/vectors" \
-  | tee "$build_dir/run.log"
-[ "$(grep -v '^- ' "$build_dir/run.log" | tail -n 1)" = PASS ]
+  | tee "$build_dir/sim.log"
+[ "$(grep -v '^- ' "$build_dir/sim.log" | tail -n 1)" = PASS ]

@@ -16,6 +16,7 @@ class sal_chan_model;
   init_e init_due;
   chan_cfg_t cfg_at[longint unsigned];
   init_e init_at[longint unsigned];
+  sal_deposit_t deposit_at[longint unsigned];
 
   // Symbols processed since the last reset, so also the next symbol's index
   longint unsigned symbols;
@@ -23,7 +24,14 @@ class sal_chan_model;
   function new(input chan_static_t stat, input global_cfg_t new_glb, input chan_cfg_t new_cfg);
     glb = new_glb;
     cfg = new_cfg;
-    fe = new(32'(glb.agc_target), 32'(stat.agc_shift), 32'(stat.tr_kp), 32'(stat.tr_ki));
+    fe = new(
+        32'(glb.agc_target),
+        32'(stat.agc_shift),
+        32'(stat.tr_kp),
+        32'(stat.tr_ki),
+        32'(glb.agc_fast_len),
+        32'(glb.agc_fast_shift)
+    );
     engine = new();
     engine.set_cfg(cfg);
     reset();
@@ -37,6 +45,7 @@ class sal_chan_model;
     init_due = INIT_FULL;
     cfg_at.delete();
     init_at.delete();
+    deposit_at.delete();
     symbols = 0;
   endfunction
 
@@ -66,6 +75,36 @@ class sal_chan_model;
 
   function void set_global(input global_cfg_t new_glb);
     glb = new_glb;
+    fe.set_global(glb);
+  endfunction
+
+  // ==========================================================================
+  // Deposits and reads between symbols
+  // ==========================================================================
+  // A deposit for symbol index lands after the configuration and any
+  // initialization of that pick, just before the symbol is processed.
+  function void schedule_deposit(input sal_deposit_t value, input longint unsigned index);
+    deposit_at[index] = value;
+  endfunction
+
+  function void deposit(input sal_deposit_t value);
+    engine.deposit(value);
+  endfunction
+
+  function void read_taps(output tap_t taps[MODEL_TAPS]);
+    engine.read_taps(taps);
+  endfunction
+
+  function void write_taps(input tap_t taps[MODEL_TAPS]);
+    engine.write_taps(taps);
+  endfunction
+
+  function void write_phase(input logic [PHASE_W-1:0] theta, input logic [PHASE_W-1:0] integ);
+    engine.write_phase(theta, integ);
+  endfunction
+
+  function chan_state_t state();
+    return engine.state();
   endfunction
 
   // ==========================================================================
@@ -97,8 +136,11 @@ class sal_chan_model;
     end
 
     // The configuration switches first, so an initialization at the same
-    // pick takes the new reference tap.
+    // pick takes the new reference tap and loop mode.
     if (cfg_due) begin
+      if (cfg_next.loop_mode != cfg.loop_mode || cfg_next.qam != cfg.qam) begin
+        apply_init(INIT_REACQ);
+      end
       cfg = cfg_next;
       engine.set_cfg(cfg);
       cfg_due = 1'b0;
@@ -108,8 +150,13 @@ class sal_chan_model;
       engine.init(applied, int'(cfg.ref_tap));
       init_due = INIT_NONE;
     end
+    if (deposit_at.exists(symbols)) begin
+      engine.deposit(deposit_at[symbols]);
+      deposit_at.delete(symbols);
+    end
 
     result = engine.symbol(older, newer, glb);
+    result.index = symbols;
     result.init = applied;
     symbols++;
 

@@ -4,6 +4,7 @@
 
 // Everything one symbol produces, with the state it leaves behind
 typedef struct {
+  longint unsigned        index;
   init_e                  init;
   symbol_t                symbol;
   logic [1:0]             flags;
@@ -15,12 +16,28 @@ typedef struct {
   logic signed [15:0]     eps;
   logic [PHASE_W-1:0]     theta_before;
   logic [PHASE_W-1:0]     theta_after;
+  logic                   hold;
+  logic                   pi_loop;
+  logic                   pwr_stat;
+  logic                   armed;
+  logic                   lock_now;
+  logic                   seeded;
   logic                   declare;
   logic                   window_end;
-  logic [29:0]            window_pwr;
+  logic [PWR256_W-1:0]    window_pwr;
   logic [9:0]             window_flags;
   chan_state_t            state;
 } sal_eng_result_t;
+
+// Context and phase written between symbols, as a backdoor deposit into the
+// context RAM and state array would
+typedef struct {
+  bit                 write_taps;
+  tap_t               taps[MODEL_TAPS];
+  bit                 write_phase;
+  logic [PHASE_W-1:0] theta;
+  logic [PHASE_W-1:0] integ;
+} sal_deposit_t;
 
 class sal_engine_model;
 
@@ -59,7 +76,47 @@ class sal_engine_model;
       tap_i[ref_tap] = TAP_UNITY;
     end
     st = '0;
-    st.prev_pwr256 = '1;
+    st.pwr_hist = '1;
+    st.tracking = cfg.loop_mode == LOOP_TRK;
+  endfunction
+
+  // ==========================================================================
+  // Deposits and reads between symbols
+  // ==========================================================================
+  function void read_taps(output tap_t taps[MODEL_TAPS]);
+    for (int j = 0; j < MODEL_TAPS; j++) begin
+      taps[j].i = TAP_W'(tap_i[j]);
+      taps[j].q = TAP_W'(tap_q[j]);
+    end
+  endfunction
+
+  function void write_taps(input tap_t taps[MODEL_TAPS]);
+    for (int j = 0; j < MODEL_TAPS; j++) begin
+      tap_i[j] = sext(64'(taps[j].i), TAP_W);
+      tap_q[j] = sext(64'(taps[j].q), TAP_W);
+    end
+  endfunction
+
+  function void write_phase(input logic [PHASE_W-1:0] theta, input logic [PHASE_W-1:0] integ);
+    st.theta = theta;
+    st.integ = integ;
+  endfunction
+
+  function void deposit(input sal_deposit_t value);
+    if (value.write_taps) begin
+      write_taps(value.taps);
+    end
+    if (value.write_phase) begin
+      write_phase(value.theta, value.integ);
+    end
+  endfunction
+
+  function chan_state_t state();
+    return st;
+  endfunction
+
+  function void write_state(input chan_state_t value);
+    st = value;
   endfunction
 
   // Context row r as the context RAM holds it
@@ -212,16 +269,48 @@ class sal_engine_model;
     longint detector;
     longint theta;
     longint integ;
+    longint kp;
+    longint ki;
     bit pi_loop;
+    bit pwr_stat;
+    bit hold;
     bit locked;
 
+    result.index = 0;
     result.init = INIT_NONE;
     result.window_pwr = '0;
     result.window_flags = '0;
     result.symbol.lock = 1'b0;
-    code = int'(cfg.qam);
+    code = qam_code(cfg.qam);
     locked = st.locked;
-    pi_loop = cfg.loop_mode == LOOP_TRK || (cfg.loop_mode == LOOP_AUTO && st.tracking);
+    hold = zext(64'(st.age), AGE_W) < zext(64'(glb.eq_hold), AID_COUNT_W);
+
+    // Loop form, gains and lock statistic of the mode
+    case (cfg.loop_mode)
+      LOOP_TRK: begin
+        pi_loop  = 1'b1;
+        pwr_stat = 1'b1;
+      end
+      LOOP_AUTO: begin
+        pi_loop  = 1'b1;
+        pwr_stat = 1'b1;
+      end
+      LOOP_AUTO_GAIN1: begin
+        pi_loop  = st.tracking;
+        pwr_stat = 1'b0;
+      end
+      default: begin
+        pi_loop  = 1'b0;
+        pwr_stat = 1'b0;
+      end
+    endcase
+    if (cfg.loop_mode == LOOP_AUTO && !st.tracking) begin
+      kp = zext(64'(cfg.acq_kp), 4);
+      ki = zext(64'(cfg.acq_ki), 5);
+    end else begin
+      kp = zext(64'(cfg.loop_kp), 4);
+      ki = zext(64'(cfg.loop_ki), 5);
+    end
 
     // Tap update from the previous symbol, on the previous delay line
     clamped = 0;
@@ -300,16 +389,16 @@ class sal_engine_model;
     es_q = z_q - round_sh(beta_q * c + beta_i * s, 14);
     e_i = sat(ed_i, ERR_W);
     e_q = sat(ed_q, ERR_W);
-    flag_i = (ed_i < 0) == (es_i < 0);
-    flag_q = (ed_q < 0) == (es_q < 0);
+    flag_i = (ed_i < 0) == (es_i < 0) && !hold;
+    flag_q = (ed_q < 0) == (es_q < 0) && !hold;
 
     // Arcsine detector and phase loop
     eps = arcsine(zd_i, zd_q, d_i, d_q);
     detector = eps * 256;
     integ = zext(64'(st.integ), PHASE_W);
     if (pi_loop) begin
-      integ = wrap_u(integ + (detector >>> zext(64'(cfg.loop_ki), 5)), PHASE_W);
-      theta = wrap_u(theta + (detector >>> zext(64'(cfg.loop_kp), 4)) + integ, PHASE_W);
+      integ = wrap_u(integ + (detector >>> ki), PHASE_W);
+      theta = wrap_u(theta + (detector >>> kp) + integ, PHASE_W);
     end else begin
       theta = wrap_u(theta + detector, PHASE_W);
     end
@@ -321,6 +410,9 @@ class sal_engine_model;
     result.phasor_sin = 16'(s);
     result.eps = 16'(eps);
     result.theta_before = st.theta;
+    result.hold = hold;
+    result.pi_loop = pi_loop;
+    result.pwr_stat = pwr_stat;
     result.flags = {flag_q, flag_i};
     result.symbol.hard_i = LEVEL_W'((level_i + QAM_L[code] - 1) / 2);
     result.symbol.hard_q = LEVEL_W'((level_q + QAM_L[code] - 1) / 2);
@@ -335,8 +427,8 @@ class sal_engine_model;
     st.theta = PHASE_W'(theta);
     st.integ = PHASE_W'(integ);
 
-    lock_detector(result, eps, e_i, e_q, longint'(flag_i) + longint'(flag_q), clamped, pi_loop,
-                  glb);
+    lock_detector(result, eps, e_i, e_q, longint'(flag_i) + longint'(flag_q), clamped, pwr_stat,
+                  code, glb);
 
     result.theta_after = st.theta;
     result.symbol.lock = st.locked;
@@ -349,26 +441,30 @@ class sal_engine_model;
   // ==========================================================================
   function void lock_detector(inout sal_eng_result_t result, input longint eps, input longint e_i,
                               input longint e_q, input longint flag_count, input longint clamped,
-                              input bit pi_loop, input global_cfg_t glb);
+                              input bit pwr_stat, input int unsigned code, input global_cfg_t glb);
     longint power;
     longint eps_sum;
     longint eps_sq_sum;
     longint var_sum;
     longint pwr64;
     longint pwr256;
-    longint prev_pwr256;
+    longint history[PWR_HIST_DEPTH];
     longint sat_sum;
     longint flag_sum;
     longint lock_run;
     longint bad_run;
     longint acq_windows;
     longint window;
+    longint age;
     longint mean;
     longint var64;
     longint seed;
+    longint horizon;
+    longint baseline;
     bit locked;
     bit good;
     bit bad;
+    bit armed;
     bit declare;
     bit lock_now;
 
@@ -377,18 +473,24 @@ class sal_engine_model;
     eps_sq_sum = zext(64'(st.eps_sq_sum), 29);
     var_sum = zext(64'(st.var_sum), 26);
     pwr64 = zext(64'(st.pwr64), 28);
-    pwr256 = zext(64'(st.pwr256), 30);
-    prev_pwr256 = zext(64'(st.prev_pwr256), 30);
+    pwr256 = zext(64'(st.pwr256), PWR256_W);
+    for (int h = 0; h < PWR_HIST_DEPTH; h++) begin
+      history[h] = zext(64'(st.pwr_hist[h]), PWR256_W);
+    end
     sat_sum = zext(64'(st.sat_sum), 16);
     flag_sum = zext(64'(st.flag_sum), 10);
     lock_run = zext(64'(st.lock_run), 2);
     bad_run = zext(64'(st.bad_run), 2);
     acq_windows = zext(64'(st.acq_windows), 8);
     window = zext(64'(st.win_count), 8);
+    age = zext(64'(st.age), AGE_W);
+    horizon = clamp(zext(64'(glb.plateau_horizon), 3), 0, longint'(PWR_HIST_DEPTH));
     seed = 0;
+    armed = 1'b0;
 
     // Statistics
-    power = (e_i * e_i + e_q * e_q) >>> 10;
+    power = clamp((e_i * e_i + e_q * e_q) >>> QAM_PWR_SHIFT_MODEL[code], 0,
+                  (longint'(1) << ERR_POWER_W) - 1);
     eps_sum += eps;
     eps_sq_sum += (eps * eps) >>> 8;
     pwr64 += power;
@@ -406,7 +508,7 @@ class sal_engine_model;
         var64 = 0;
       end
       var_sum += var64;
-      good = pi_loop ?
+      good = pwr_stat ?
           (pwr64 <= zext(64'(glb.lock_pwr), 28)) : (var64 <= zext(64'(glb.lock_var), 24));
       if (!locked) begin
         lock_run = good ? clamp(lock_run + 1, 0, 2) : 0;
@@ -422,10 +524,14 @@ class sal_engine_model;
     result.window_end = window == 255;
     if (window == 255) begin
       if (locked) begin
-        bad = pi_loop ?
+        bad = pwr_stat ?
             (pwr256 > zext(64'(glb.unlock_pwr), 30)) : (var_sum > zext(64'(glb.unlock_var), 26));
       end else begin
-        bad = pwr256 >= prev_pwr256 - (prev_pwr256 >>> zext(64'(glb.plateau_shift), 4));
+        // Plateau rule, armed by the window's index since initialization
+        armed = horizon > 0 && acq_windows >= horizon && (acq_windows - horizon) * 256 >=
+            zext(64'(glb.eq_hold), AID_COUNT_W) + zext(64'(glb.plateau_arm), AID_COUNT_W);
+        baseline = horizon > 0 ? history[2'(horizon-1)] : 0;
+        bad = armed && pwr256 >= baseline - (baseline >>> zext(64'(glb.plateau_shift), 4));
         acq_windows = clamp(acq_windows + 1, 0, 255);
       end
       bad_run = bad ? clamp(bad_run + 1, 0, 2) : 0;
@@ -435,9 +541,12 @@ class sal_engine_model;
       if (!locked && acq_windows >= zext(64'(glb.acq_timeout), 8)) begin
         declare = 1'b1;
       end
-      result.window_pwr = 30'(pwr256);
+      result.window_pwr   = PWR256_W'(pwr256);
       result.window_flags = 10'(flag_sum);
-      prev_pwr256 = pwr256;
+      for (int h = PWR_HIST_DEPTH - 1; h > 0; h--) begin
+        history[h] = history[h-1];
+      end
+      history[0] = pwr256;
       pwr256 = 0;
       var_sum = 0;
       sat_sum = 0;
@@ -445,8 +554,10 @@ class sal_engine_model;
     end
 
     window = wrap_u(window + 1, 8);
+    age = clamp(age + 1, 0, (ONE <<< AGE_W) - 1);
 
     // Lock state
+    result.seeded = 1'b0;
     if (declare) begin
       st.locked = 1'b0;
       lock_run = 0;
@@ -457,20 +568,29 @@ class sal_engine_model;
       lock_run = 0;
       bad_run = 0;
       acq_windows = 0;
-      if (cfg.loop_mode == LOOP_AUTO && !pi_loop) begin
+      if (cfg.loop_mode == LOOP_AUTO) begin
+        st.tracking = 1'b1;
+      end
+      if (cfg.loop_mode == LOOP_AUTO_GAIN1) begin
         st.tracking = 1'b1;
         st.integ = PHASE_W'(seed);
+        result.seeded = 1'b1;
       end
     end
+    result.armed = armed;
+    result.lock_now = lock_now && !declare;
     result.declare = declare;
 
     st.win_count = 8'(window);
+    st.age = AGE_W'(age);
     st.eps_sum = 22'(eps_sum);
     st.eps_sq_sum = 29'(eps_sq_sum);
     st.var_sum = 26'(var_sum);
     st.pwr64 = 28'(pwr64);
-    st.pwr256 = 30'(pwr256);
-    st.prev_pwr256 = 30'(prev_pwr256);
+    st.pwr256 = PWR256_W'(pwr256);
+    for (int h = 0; h < PWR_HIST_DEPTH; h++) begin
+      st.pwr_hist[h] = PWR256_W'(history[h]);
+    end
     st.sat_sum = 16'(sat_sum);
     st.flag_sum = 10'(flag_sum);
     st.lock_run = 2'(lock_run);

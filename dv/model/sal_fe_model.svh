@@ -7,6 +7,8 @@ class sal_fe_model;
   // Settings
   longint agc_target;
   longint agc_shift;
+  longint fast_len;
+  longint fast_shift;
   longint tr_kp;
   longint tr_ki;
 
@@ -23,14 +25,28 @@ class sal_fe_model;
   longint mid_q;
   longint integ;
   longint step_adj;
+  longint agc_count;
 
   function new(input int unsigned target, input int unsigned shift, input int unsigned kp,
-               input int unsigned ki);
+               input int unsigned ki, input int unsigned new_fast_len = RESET_AGC_FAST_LEN,
+               input int unsigned new_fast_shift = RESET_AGC_FAST_SHIFT);
     agc_target = zext(64'(target), AGC_TARGET_W);
     agc_shift = zext(64'(shift), 5);
     tr_kp = zext(64'(kp), 5);
     tr_ki = zext(64'(ki), 5);
+    set_fast_start(new_fast_len, new_fast_shift);
     reset();
+  endfunction
+
+  // Global settings, static while the channel is enabled
+  function void set_global(input global_cfg_t glb);
+    agc_target = zext(64'(glb.agc_target), AGC_TARGET_W);
+    set_fast_start(int'(glb.agc_fast_len), int'(glb.agc_fast_shift));
+  endfunction
+
+  function void set_fast_start(input int unsigned length, input int unsigned shift);
+    fast_len   = zext(64'(length), AID_COUNT_W);
+    fast_shift = zext(64'(shift), 5);
   endfunction
 
   function void reset();
@@ -48,6 +64,7 @@ class sal_fe_model;
     mid_q = 0;
     integ = 0;
     step_adj = 0;
+    agc_count = 0;
   endfunction
 
   // Consumes one raw sample and appends the T/2 outputs it releases (0 to 2)
@@ -56,6 +73,7 @@ class sal_fe_model;
     longint scaled_q;
     longint power;
     longint error;
+    longint shift;
 
     if (need == 0) begin
       $fatal(1, "sal_fe_model: sample pushed with need 0");
@@ -66,7 +84,9 @@ class sal_fe_model;
     scaled_q = sat(round_sh(longint'(q) * gain, 14), T2_W);
     power = scaled_i * scaled_i + scaled_q * scaled_q;
     error = agc_target - power;
-    gain = clamp(gain + (error >>> agc_shift), 1, (ONE <<< AGC_GAIN_W) - 1);
+    shift = agc_count < fast_len ? fast_shift : agc_shift;
+    gain = clamp(gain + (error >>> shift), 1, (ONE <<< AGC_GAIN_W) - 1);
+    agc_count = clamp(agc_count + 1, 0, (ONE <<< AID_COUNT_W) - 1);
 
     for (int h = 3; h > 0; h--) begin
       hist_i[h] = hist_i[h-1];
@@ -95,6 +115,7 @@ class sal_fe_model;
     packed_state.mid = '{i: T2_W'(mid_i), q: T2_W'(mid_q)};
     packed_state.integ = TR_INTEG_W'(integ);
     packed_state.step_adj = TR_INTEG_W'(step_adj);
+    packed_state.agc_count = AID_COUNT_W'(agc_count);
     return packed_state;
   endfunction
 

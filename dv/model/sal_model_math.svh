@@ -89,3 +89,10 @@ localparam longint QAM_G[5] = '{2862, 2024, 1397, 1000, 694};
 localparam longint QAM_B[5] = '{7155, 8096, 7334, 7455, 7374};
 localparam longint QAM_CORNER[5] = '{0, 5, 0, 9, 0};
 localparam longint QAM_FOLD[5] = '{0, 3, 0, 7, 0};
+
+localparam longint QAM_PWR_SHIFT_MODEL[5] = '{11, 10, 9, 8, 7};
+
+// Reserved constellation codes slice as 16-QAM
+function automatic int unsigned qam_code(input qam_e qam);
+  return int'(qam) < 5 ? int'(qam) : 0;
+endfunction

@@ -10,19 +10,25 @@ Usage:
 Writes five vector files into DIR for the SystemVerilog model check:
 
     fe_in.txt    front-end stimulus, one record per line
-                 R agc_target agc_shift tr_kp tr_ki   reset with new settings
+                 R agc_target agc_shift tr_kp tr_ki agc_fast_len
+                   agc_fast_shift                     reset with new settings
                  X i q                                one raw sample
     fe_exp.txt   one line per X record: output count, two outputs (I Q, zero
                  when absent), then gain frac need on_time integ step_adj
+                 agc_count
     chan_exp.txt one line per X record for the same samples run end to end
                  with the register reset configuration: symbol count (0 or
                  1), then hard_i hard_q soft_i soft_q lock flags theta
     eng_in.txt   engine stimulus, one record per line
                  G lock_var unlock_var lock_pwr unlock_pwr plateau_shift
-                   sat_limit acq_timeout               global thresholds
+                   sat_limit acq_timeout eq_hold plateau_arm
+                   plateau_horizon                     global settings
                  C qam mu_acq mu_trk leak ref_tap loop_mode loop_kp loop_ki
-                   auto_reacq                          commit for next symbol
+                   acq_kp acq_ki auto_reacq            commit for next symbol
                  I kind                                1 full, 2 reacquire
+                 D at_pick write_phase theta integ write_taps [96 tap values]
+                                                       deposit now, or at the
+                                                       next pick when at_pick
                  S n0.i n0.q n1.i n1.q                 one symbol (n0 older)
     eng_exp.txt  one line per S record, fields in ENGINE_FIELDS order, then
                  the 48 taps (I Q) and the 48 delay samples (I Q)
@@ -51,20 +57,23 @@ CONSTELLATIONS = {
     4: (16, 694, 7374, None, None),
 }
 
-LOOP_ACQ, LOOP_TRK, LOOP_AUTO = 0, 1, 2
+LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO_GAIN1 = 0, 1, 2, 3
 INIT_NONE, INIT_FULL, INIT_REACQ = 0, 1, 2
+HIST_DEPTH = 4
+PWR256_ONES = (1 << 30) - 1
 
 STATE_FIELDS = (
     "theta", "integ", "g_i", "g_q", "pend_flags", "pend_mu", "pend_leak",
     "locked", "tracking", "win_count", "eps_sum", "eps_sq_sum", "var_sum",
-    "pwr64", "pwr256", "prev_pwr256", "sat_sum", "flag_sum", "lock_run",
-    "bad_run", "acq_windows",
+    "pwr64", "pwr256", "hist0", "hist1", "hist2", "hist3", "age", "sat_sum",
+    "flag_sum", "lock_run", "bad_run", "acq_windows",
 )
 
 ENGINE_FIELDS = (
-    "init", "sat_count", "z_i", "z_q", "theta_in", "cos", "sin", "zd_i", "zd_q",
+    "index", "init", "sat_count", "z_i", "z_q", "theta_in", "cos", "sin", "zd_i", "zd_q",
     "hard_i", "hard_q", "soft_i", "soft_q", "flags", "eps", "lock", "declare",
-    "window_end", "window_pwr", "window_flags",
+    "window_end", "window_pwr", "window_flags", "hold", "pi_loop", "pwr_stat", "armed",
+    "lock_now", "seeded",
 ) + STATE_FIELDS
 
 
@@ -100,9 +109,11 @@ def to_unsigned(value, bits):
 class FrontEnd:
     """AGC, cubic Farrow interpolator, Gardner loop and NCO of one channel."""
 
-    def __init__(self, agc_target, agc_shift, tr_kp, tr_ki):
+    def __init__(self, agc_target, agc_shift, tr_kp, tr_ki, fast_len, fast_shift):
         self.agc_target = agc_target
         self.agc_shift = agc_shift
+        self.fast_len = fast_len
+        self.fast_shift = fast_shift
         self.tr_kp = tr_kp
         self.tr_ki = tr_ki
         self.reset()
@@ -117,9 +128,11 @@ class FrontEnd:
         self.mid = (0, 0)
         self.integ = 0
         self.step_adj = 0
+        self.agc_count = 0
 
     def state(self):
-        return (self.gain, self.frac, self.need, self.on_time, self.integ, self.step_adj)
+        return (self.gain, self.frac, self.need, self.on_time, self.integ, self.step_adj,
+                self.agc_count)
 
     def push(self, sample):
         """Consume one raw sample and return the T/2 outputs it releases."""
@@ -127,7 +140,9 @@ class FrontEnd:
         scaled = tuple(saturate(rshift_round(v * self.gain, 14), 12) for v in sample)
         power = scaled[0] ** 2 + scaled[1] ** 2
         error = self.agc_target - power
-        self.gain = clamp(self.gain + (error >> self.agc_shift), 1, (1 << 18) - 1)
+        shift = self.fast_shift if self.agc_count < self.fast_len else self.agc_shift
+        self.gain = clamp(self.gain + (error >> shift), 1, (1 << 18) - 1)
+        self.agc_count = min(self.agc_count + 1, 4095)
         self.history = [scaled] + self.history[:3]
         self.need -= 1
 
@@ -214,9 +229,18 @@ def arcsine_detector(zd, decision):
     return z
 
 
+# Decision-error power shift per constellation code
+PWR_SHIFT = {0: 11, 1: 10, 2: 9, 3: 8, 4: 7}
+
+
+def constellation(code):
+    """Reserved codes 5 to 7 slice as 16-QAM."""
+    return code if code in CONSTELLATIONS else 0
+
+
 def slice_symbol(zd, code):
     """Level indices after the corner fold and the decision point."""
-    levels, grid, _, corner, fold = CONSTELLATIONS[code]
+    levels, grid, _, corner, fold = CONSTELLATIONS[constellation(code)]
     values = []
     for part in range(2):
         index = sum(1 for j in range(1, levels) if zd[part] >= (2 * j - levels) * grid)
@@ -240,16 +264,25 @@ class Engine:
         self.taps = [(0, 0)] * 48
         self.delay = [(0, 0)] * 48
         self.st = {}
-        self.initialize(INIT_FULL, 0)
+        self.initialize(INIT_FULL, 0, LOOP_ACQ)
 
-    def initialize(self, kind, ref_tap):
+    def initialize(self, kind, ref_tap, loop_mode):
         self.taps = [(0, 0)] * 48
         if ref_tap < 48:
             self.taps[ref_tap] = (65536, 0)
         if kind == INIT_FULL:
             self.delay = [(0, 0)] * 48
         self.st = {name: 0 for name in STATE_FIELDS}
-        self.st["prev_pwr256"] = (1 << 30) - 1
+        for depth in range(HIST_DEPTH):
+            self.st["hist%d" % depth] = PWR256_ONES
+        self.st["tracking"] = int(loop_mode == LOOP_TRK)
+
+    def deposit(self, record):
+        if record["write_phase"]:
+            self.st["theta"] = record["theta"]
+            self.st["integ"] = record["integ"]
+        if record["write_taps"]:
+            self.taps = list(record["taps"])
 
     def _update_taps(self):
         st = self.st
@@ -275,9 +308,24 @@ class Engine:
         acc_q = sum(w[0] * x[1] + w[1] * x[0] for w, x in zip(self.taps, self.delay))
         return saturate(rshift_round(acc_i, 12), 16), saturate(rshift_round(acc_q, 12), 16)
 
+    @staticmethod
+    def loop_form(mode, tracking, cfg):
+        """PI loop or not, decision-error power statistic or not, and gains."""
+        if mode == LOOP_TRK:
+            return True, True, cfg["loop_kp"], cfg["loop_ki"]
+        if mode == LOOP_AUTO:
+            if tracking:
+                return True, True, cfg["loop_kp"], cfg["loop_ki"]
+            return True, True, cfg["acq_kp"], cfg["acq_ki"]
+        if mode == LOOP_AUTO_GAIN1:
+            return bool(tracking), False, cfg["loop_kp"], cfg["loop_ki"]
+        return False, False, 0, 0
+
     def symbol(self, older, newer, cfg, glb):
         st = self.st
         out = {}
+        hold = st["age"] < glb["eq_hold"]
+        out["hold"] = int(hold)
 
         # Equalizer
         out["sat_count"] = self._update_taps()
@@ -298,15 +346,16 @@ class Engine:
         out["soft_i"] = saturate(rshift_round(zd[0], 4), 12)
         out["soft_q"] = saturate(rshift_round(zd[1], 4), 12)
 
-        # Stop-and-go flags and pending update
-        beta = CONSTELLATIONS[code][2]
+        # Stop-and-go flags, cleared during the hold, and pending update
+        beta = CONSTELLATIONS[constellation(code)][2]
         sato = tuple(-beta if v < 0 else beta for v in zd)
         dec_rot = rotate_by_phasor(decision, cos, sin)
         sato_rot = rotate_by_phasor(sato, cos, sin)
         error_dd = tuple(z[p] - dec_rot[p] for p in range(2))
         error_sato = tuple(z[p] - sato_rot[p] for p in range(2))
         error = tuple(saturate(v, 16) for v in error_dd)
-        flag = tuple(int((error_dd[p] < 0) == (error_sato[p] < 0)) for p in range(2))
+        flag = tuple(0 if hold else int((error_dd[p] < 0) == (error_sato[p] < 0))
+                     for p in range(2))
         out["flags"] = flag[0] | (flag[1] << 1)
         locked_in = st["locked"]
         new = dict(st)
@@ -319,17 +368,18 @@ class Engine:
         # Phase detector and loop
         eps = arcsine_detector(zd, decision)
         out["eps"] = eps
-        mode = cfg["loop_mode"]
-        pi_loop = mode == LOOP_TRK or (mode == LOOP_AUTO and st["tracking"] == 1)
+        pi_loop, pwr_stat, kp, ki = self.loop_form(cfg["loop_mode"], st["tracking"], cfg)
+        out["pi_loop"] = int(pi_loop)
+        out["pwr_stat"] = int(pwr_stat)
         detector = eps * 256
         if pi_loop:
-            new["integ"] = to_unsigned(st["integ"] + (detector >> cfg["loop_ki"]), 24)
-            new["theta"] = to_unsigned(theta + (detector >> cfg["loop_kp"]) + new["integ"], 24)
+            new["integ"] = to_unsigned(st["integ"] + (detector >> ki), 24)
+            new["theta"] = to_unsigned(theta + (detector >> kp) + new["integ"], 24)
         else:
             new["theta"] = to_unsigned(theta + detector, 24)
 
         # Lock detector
-        self._lock_detector(new, out, eps, error, flag, pi_loop, cfg, glb)
+        self._lock_detector(new, out, eps, error, flag, pwr_stat, cfg, glb)
         out["lock"] = new["locked"]
         self.st = new
         for name in STATE_FIELDS:
@@ -337,9 +387,10 @@ class Engine:
         return out
 
     @staticmethod
-    def _lock_detector(new, out, eps, error, flag, pi_loop, cfg, glb):
+    def _lock_detector(new, out, eps, error, flag, pwr_stat, cfg, glb):
         locked = new["locked"]
-        power = (error[0] ** 2 + error[1] ** 2) >> 10
+        power = min((error[0] ** 2 + error[1] ** 2) >> PWR_SHIFT[constellation(cfg["qam"])],
+                    (1 << 21) - 1)
         new["eps_sum"] += eps
         new["eps_sq_sum"] += (eps * eps) >> 8
         new["pwr64"] += power
@@ -348,14 +399,16 @@ class Engine:
         new["flag_sum"] += flag[0] + flag[1]
         declare = 0
         lock_now = 0
+        armed = 0
         seed = 0
         window = new["win_count"]
+        horizon = min(glb["plateau_horizon"], HIST_DEPTH)
 
         if window % 64 == 63:
             mean = new["eps_sum"] >> 6
             spread = max((new["eps_sq_sum"] >> 6) - ((mean * mean) >> 8), 0)
             new["var_sum"] += spread
-            if pi_loop:
+            if pwr_stat:
                 good = new["pwr64"] <= glb["lock_pwr"]
             else:
                 good = spread <= glb["lock_var"]
@@ -370,13 +423,16 @@ class Engine:
         out["window_flags"] = 0
         if window == 255:
             if locked:
-                if pi_loop:
+                if pwr_stat:
                     bad = new["pwr256"] > glb["unlock_pwr"]
                 else:
                     bad = new["var_sum"] > glb["unlock_var"]
             else:
-                previous = new["prev_pwr256"]
-                bad = new["pwr256"] >= previous - (previous >> glb["plateau_shift"])
+                index = new["acq_windows"]
+                armed = int(horizon > 0 and index >= horizon
+                            and (index - horizon) * 256 >= glb["eq_hold"] + glb["plateau_arm"])
+                reference = new["hist%d" % (horizon - 1)] if horizon > 0 else 0
+                bad = armed and new["pwr256"] >= reference - (reference >> glb["plateau_shift"])
                 new["acq_windows"] = min(new["acq_windows"] + 1, 255)
             new["bad_run"] = min(new["bad_run"] + 1, 2) if bad else 0
             if new["bad_run"] == 2 or new["sat_sum"] > glb["sat_limit"]:
@@ -385,29 +441,40 @@ class Engine:
                 declare = 1
             out["window_pwr"] = new["pwr256"]
             out["window_flags"] = new["flag_sum"]
-            new["prev_pwr256"] = new["pwr256"]
+            for depth in range(HIST_DEPTH - 1, 0, -1):
+                new["hist%d" % depth] = new["hist%d" % (depth - 1)]
+            new["hist0"] = new["pwr256"]
             new["pwr256"] = new["var_sum"] = new["sat_sum"] = new["flag_sum"] = 0
 
         new["win_count"] = (window + 1) % 256
+        new["age"] = min(new["age"] + 1, 4095)
+        out["seeded"] = 0
         if declare:
             new["locked"] = new["lock_run"] = new["bad_run"] = new["acq_windows"] = 0
         elif lock_now:
             new["locked"] = 1
             new["lock_run"] = new["bad_run"] = new["acq_windows"] = 0
-            if cfg["loop_mode"] == LOOP_AUTO and not pi_loop:
+            if cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1):
                 new["tracking"] = 1
+            if cfg["loop_mode"] == LOOP_AUTO_GAIN1:
                 new["integ"] = seed
+                out["seeded"] = 1
+        out["armed"] = armed
+        out["lock_now"] = int(lock_now and not declare)
         out["declare"] = declare
 
 
 class Channel:
-    """Engine of one channel with pending configuration and initialization."""
+    """Engine of one channel with pending configuration, initialization and
+    deposit."""
 
     def __init__(self, cfg):
         self.engine = Engine()
         self.cfg = dict(cfg)
         self.pending_cfg = None
         self.pending_init = INIT_FULL
+        self.pending_deposit = None
+        self.symbols = 0
 
     def request_init(self, kind):
         if kind == INIT_FULL or self.pending_init == INIT_NONE:
@@ -415,14 +482,22 @@ class Channel:
 
     def symbol(self, older, newer, glb):
         if self.pending_cfg is not None:
+            if (self.pending_cfg["loop_mode"] != self.cfg["loop_mode"]
+                    or self.pending_cfg["qam"] != self.cfg["qam"]):
+                self.request_init(INIT_REACQ)
             self.cfg = self.pending_cfg
             self.pending_cfg = None
         applied = self.pending_init
         if applied != INIT_NONE:
-            self.engine.initialize(applied, self.cfg["ref_tap"])
+            self.engine.initialize(applied, self.cfg["ref_tap"], self.cfg["loop_mode"])
             self.pending_init = INIT_NONE
+        if self.pending_deposit is not None:
+            self.engine.deposit(self.pending_deposit)
+            self.pending_deposit = None
         out = self.engine.symbol(older, newer, self.cfg, glb)
         out["init"] = applied
+        out["index"] = self.symbols
+        self.symbols += 1
         if out["declare"] and self.cfg["auto_reacq"]:
             self.request_init(INIT_REACQ)
         return out
@@ -431,12 +506,9 @@ class Channel:
 # ============================================================================
 # Stimulus
 # ============================================================================
-def gaussian(rng, sigma):
-    return int(round(rng.gauss(0.0, sigma)))
-
-
 def random_thresholds(rng):
-    style = rng.choice(("lock", "declare", "declare", "reset", "wide"))
+    style = rng.choice(("lock", "lock", "declare", "declare", "reset", "wide", "plateau",
+                        "plateau"))
     if style == "lock":
         glb = dict(lock_var=rng.randrange(1 << 16, 1 << 24), unlock_var=(1 << 26) - 1,
                    lock_pwr=rng.randrange(1 << 20, 1 << 28), unlock_pwr=(1 << 30) - 1,
@@ -448,21 +520,38 @@ def random_thresholds(rng):
                    plateau_shift=rng.randrange(0, 16), sat_limit=rng.randrange(0, 200),
                    acq_timeout=rng.randrange(0, 4))
     elif style == "reset":
-        glb = dict(lock_var=2048, unlock_var=32768, lock_pwr=65536, unlock_pwr=1048576,
-                   plateau_shift=4, sat_limit=64, acq_timeout=32)
+        glb = dict(RESET_THRESHOLDS)
+    elif style == "plateau":
+        glb = dict(lock_var=rng.choice((0, 0, rng.randrange(0, 4096))),
+                   unlock_var=(1 << 26) - 1, lock_pwr=rng.choice((0, 0, rng.randrange(0, 1 << 16))),
+                   unlock_pwr=(1 << 30) - 1, plateau_shift=rng.randrange(0, 6),
+                   sat_limit=65535, acq_timeout=255)
     else:
         glb = dict(lock_var=rng.randrange(0, 1 << 24), unlock_var=rng.randrange(0, 1 << 26),
                    lock_pwr=rng.randrange(0, 1 << 28), unlock_pwr=rng.randrange(0, 1 << 30),
                    plateau_shift=rng.randrange(0, 16), sat_limit=rng.randrange(0, 1 << 16),
                    acq_timeout=rng.randrange(0, 256))
-    return glb
+    if style == "reset":
+        return glb, style
+    if style == "plateau":
+        glb.update(eq_hold=rng.choice((0, rng.randrange(0, 300))),
+                   plateau_arm=rng.choice((0, rng.randrange(0, 300))),
+                   plateau_horizon=rng.randrange(1, 5))
+    else:
+        glb.update(eq_hold=rng.choice((0, 0, 256, rng.randrange(0, 400), rng.randrange(0, 4096))),
+                   plateau_arm=rng.choice((0, 256, rng.randrange(0, 512),
+                                           rng.randrange(0, 4096))),
+                   plateau_horizon=rng.choice((1, 2, 2, 3, 4, rng.randrange(0, 8))))
+    return glb, style
 
 
 def random_config(rng, code):
     cfg = dict(qam=code, mu_acq=rng.randrange(8, 20), mu_trk=rng.randrange(8, 22),
                leak=rng.choice((0, 0, 0, rng.randrange(1, 16))), ref_tap=rng.randrange(48),
-               loop_mode=rng.choice((LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO)),
+               loop_mode=rng.choice((LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO, LOOP_AUTO_GAIN1,
+                                     LOOP_AUTO_GAIN1)),
                loop_kp=rng.randrange(0, 16), loop_ki=rng.randrange(0, 32),
+               acq_kp=rng.randrange(0, 16), acq_ki=rng.randrange(0, 32),
                auto_reacq=rng.randrange(2))
     if rng.random() < 0.15:
         cfg["mu_acq"] = rng.randrange(0, 4)
@@ -470,7 +559,36 @@ def random_config(rng, code):
     if rng.random() < 0.1:
         cfg["mu_acq"] = rng.randrange(20, 32)
         cfg["mu_trk"] = rng.randrange(20, 32)
+    if code > 4 and rng.random() < 0.5:
+        cfg["qam"] = rng.choice((0, 5, 6, 7))
     return cfg
+
+
+def gains_only(rng, cfg):
+    """A commit that keeps the loop mode and constellation."""
+    changed = dict(cfg)
+    for name, limit in (("mu_acq", 32), ("mu_trk", 32), ("leak", 16), ("ref_tap", 48),
+                        ("loop_kp", 16), ("loop_ki", 32), ("acq_kp", 16), ("acq_ki", 32),
+                        ("auto_reacq", 2)):
+        if rng.random() < 0.3:
+            changed[name] = rng.randrange(limit)
+    return changed
+
+
+def random_deposit(rng, channel):
+    record = dict(at_pick=rng.randrange(2), write_phase=int(rng.random() < 0.7),
+                  theta=rng.randrange(1 << 24), integ=rng.choice((0, rng.randrange(1 << 24))),
+                  write_taps=int(rng.random() < 0.7))
+    if rng.random() < 0.5:
+        turn = rng.choice((0.4 * math.pi, -0.4 * math.pi, 0.5 * math.pi, rng.uniform(-3, 3)))
+        cos, sin = math.cos(turn), math.sin(turn)
+        record["taps"] = [(saturate(int(round(wi * cos - wq * sin)), 18),
+                           saturate(int(round(wq * cos + wi * sin)), 18))
+                          for wi, wq in channel.engine.taps]
+    else:
+        record["taps"] = [(rng.randrange(-(1 << 17), 1 << 17), rng.randrange(-(1 << 17), 1 << 17))
+                          if rng.random() < 0.2 else (0, 0) for _ in range(48)]
+    return record
 
 
 class SymbolSource:
@@ -478,14 +596,16 @@ class SymbolSource:
 
     def __init__(self, rng, code):
         self.rng = rng
-        self.code = code
+        self.code = constellation(code)
         self.phase = rng.random() * 2 * math.pi
         self.restyle()
 
     def restyle(self):
         rng = self.rng
-        self.style = rng.choice(("clean", "clean", "clean", "noisy", "random", "big", "zero"))
-        self.rotation = rng.choice((0.0, rng.uniform(-0.05, 0.05), rng.uniform(-0.3, 0.3)))
+        self.style = rng.choice(("clean", "clean", "clean", "clean", "noisy", "random", "big",
+                                 "zero"))
+        self.rotation = rng.choice((0.0, 0.0, rng.uniform(-0.02, 0.02), rng.uniform(-0.05, 0.05),
+                                    rng.uniform(-0.3, 0.3)))
         self.scale = rng.uniform(0.7, 1.3)
         self.sigma = rng.choice((0.0, 2.0, 10.0, 40.0))
 
@@ -516,58 +636,89 @@ class SymbolSource:
         return self.sample(point), self.sample(point)
 
 
-def write_engine_vectors(rng, count, code, stim, expect):
-    glb = random_thresholds(rng)
-    cfg = random_config(rng, code)
-    channel = Channel(cfg)
+def write_line(stream, kind, values):
+    stream.write("%s %s\n" % (kind, " ".join(str(v) for v in values)))
+
+
+def write_engine_vectors(rng, count, code, channel, stim, expect):
+    """Segments of random length, each with its own settings and a full
+    initialization, long enough on some segments to reach lock and armed
+    plateau windows."""
     source = SymbolSource(rng, code)
-    stim.write("G %s\n" % " ".join(str(glb[k]) for k in GLOBAL_FIELDS))
-    stim.write("C %s\n" % " ".join(str(cfg[k]) for k in CONFIG_FIELDS))
-    stim.write("I %d\n" % INIT_FULL)
-    channel.request_init(INIT_FULL)
-    for index in range(count):
-        if index and rng.random() < 1.0 / 900:
-            glb = random_thresholds(rng)
-            stim.write("G %s\n" % " ".join(str(glb[k]) for k in GLOBAL_FIELDS))
-            stim.write("I %d\n" % INIT_FULL)
-            channel.request_init(INIT_FULL)
-        if index and rng.random() < 1.0 / 300:
-            cfg = random_config(rng, code)
-            stim.write("C %s\n" % " ".join(str(cfg[k]) for k in CONFIG_FIELDS))
-            channel.pending_cfg = cfg
-        if index and rng.random() < 1.0 / 1200:
-            kind = rng.choice((INIT_FULL, INIT_REACQ))
-            stim.write("I %d\n" % kind)
-            channel.request_init(kind)
-        if rng.random() < 1.0 / 250:
-            source.restyle()
-        older, newer = source.pair()
-        stim.write("S %d %d %d %d\n" % (older[0], older[1], newer[0], newer[1]))
-        out = channel.symbol(older, newer, glb)
-        fields = [out[k] for k in ENGINE_FIELDS]
-        for tap in channel.engine.taps:
-            fields.extend(tap)
-        for sample in channel.engine.delay:
-            fields.extend(sample)
-        expect.write(" ".join(str(v) for v in fields) + "\n")
+    index = 0
+    while index < count:
+        glb, style = random_thresholds(rng)
+        cfg = random_config(rng, code)
+        write_line(stim, "G", [glb[k] for k in GLOBAL_FIELDS])
+        write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
+        write_line(stim, "I", [INIT_FULL])
+        channel.pending_cfg = cfg
+        channel.request_init(INIT_FULL)
+        if style == "plateau":
+            length = rng.choice((2500, 5000))
+        else:
+            length = rng.choice((300, 800, 2500, 5000))
+        end = min(count, index + length)
+        while index < end:
+            if rng.random() < 1.0 / 800:
+                cfg = gains_only(rng, cfg)
+                write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
+                channel.pending_cfg = cfg
+            if rng.random() < 1.0 / 2500:
+                cfg = random_config(rng, code)
+                write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
+                channel.pending_cfg = cfg
+            if rng.random() < 1.0 / 4000:
+                kind = rng.choice((INIT_FULL, INIT_REACQ))
+                write_line(stim, "I", [kind])
+                channel.request_init(kind)
+            if rng.random() < 1.0 / 1500:
+                record = random_deposit(rng, channel)
+                values = [record[k] for k in ("at_pick", "write_phase", "theta", "integ",
+                                              "write_taps")]
+                if record["write_taps"]:
+                    values.extend(v for tap in record["taps"] for v in tap)
+                write_line(stim, "D", values)
+                if record["at_pick"]:
+                    channel.pending_deposit = record
+                else:
+                    channel.engine.deposit(record)
+            if rng.random() < 1.0 / 400:
+                source.restyle()
+            older, newer = source.pair()
+            write_line(stim, "S", [older[0], older[1], newer[0], newer[1]])
+            out = channel.symbol(older, newer, glb)
+            fields = [out[k] for k in ENGINE_FIELDS]
+            for tap in channel.engine.taps:
+                fields.extend(tap)
+            for sample in channel.engine.delay:
+                fields.extend(sample)
+            expect.write(" ".join(str(v) for v in fields) + "\n")
+            index += 1
 
 
 GLOBAL_FIELDS = ("lock_var", "unlock_var", "lock_pwr", "unlock_pwr", "plateau_shift",
-                 "sat_limit", "acq_timeout")
+                 "sat_limit", "acq_timeout", "eq_hold", "plateau_arm", "plateau_horizon")
 CONFIG_FIELDS = ("qam", "mu_acq", "mu_trk", "leak", "ref_tap", "loop_mode", "loop_kp",
-                 "loop_ki", "auto_reacq")
+                 "loop_ki", "acq_kp", "acq_ki", "auto_reacq")
 
 
 def random_front_settings(rng):
-    return (rng.choice((320000, rng.randrange(0, 1 << 24))), rng.randrange(0, 32),
-            rng.choice((8, rng.randrange(0, 32))), rng.choice((16, rng.randrange(0, 32))))
+    return (rng.choice((RESET_AGC_TARGET, rng.randrange(0, 1 << 24))), rng.randrange(0, 32),
+            rng.choice((8, rng.randrange(0, 32))), rng.choice((16, rng.randrange(0, 32))),
+            rng.choice((RESET_AGC_FAST_LEN, 0, rng.randrange(0, 64), rng.randrange(0, 4096))),
+            rng.choice((RESET_AGC_FAST_SHIFT, rng.randrange(0, 32))))
 
 
 # Register reset values, used for the end-to-end channel records
-RESET_CONFIG = dict(qam=1, mu_acq=14, mu_trk=16, leak=0, ref_tap=6, loop_mode=LOOP_AUTO,
-                    loop_kp=2, loop_ki=8, auto_reacq=1)
-RESET_THRESHOLDS = dict(lock_var=2048, unlock_var=32768, lock_pwr=65536, unlock_pwr=1048576,
-                        plateau_shift=4, sat_limit=64, acq_timeout=32)
+RESET_AGC_TARGET = 320000
+RESET_AGC_FAST_LEN = 256
+RESET_AGC_FAST_SHIFT = 10
+RESET_CONFIG = dict(qam=1, mu_acq=15, mu_trk=16, leak=0, ref_tap=7, loop_mode=LOOP_AUTO,
+                    loop_kp=4, loop_ki=10, acq_kp=1, acq_ki=7, auto_reacq=1)
+RESET_THRESHOLDS = dict(lock_var=10240, unlock_var=49152, lock_pwr=81920, unlock_pwr=524288,
+                        plateau_shift=4, sat_limit=64, acq_timeout=32, eq_hold=256,
+                        plateau_arm=4095, plateau_horizon=4)
 
 
 def write_front_vectors(rng, count, stim, expect, chain):
@@ -575,7 +726,7 @@ def write_front_vectors(rng, count, stim, expect, chain):
     front = FrontEnd(*settings)
     channel = Channel(RESET_CONFIG)
     queue = []
-    stim.write("R %d %d %d %d\n" % settings)
+    write_line(stim, "R", settings)
     amplitude = 4000.0
     phase = 0.0
     step = 0.5
@@ -585,7 +736,7 @@ def write_front_vectors(rng, count, stim, expect, chain):
             front = FrontEnd(*settings)
             channel = Channel(RESET_CONFIG)
             queue = []
-            stim.write("R %d %d %d %d\n" % settings)
+            write_line(stim, "R", settings)
         if rng.random() < 1.0 / 500:
             amplitude = rng.choice((300.0, 4000.0, 12000.0, 40000.0))
             step = rng.uniform(0.4, 0.6)
@@ -595,7 +746,7 @@ def write_front_vectors(rng, count, stim, expect, chain):
         sample = (saturate(int(round(value_i)), 16), saturate(int(round(value_q)), 16))
         if rng.random() < 0.01:
             sample = (rng.randrange(-32768, 32768), rng.randrange(-32768, 32768))
-        stim.write("X %d %d\n" % sample)
+        write_line(stim, "X", sample)
         outputs = front.push(sample)
         padded = list(outputs) + [(0, 0)] * (2 - len(outputs))
         fields = [len(outputs)] + [v for out in padded for v in out] + list(front.state())
@@ -624,7 +775,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--symbols", type=int, default=5000)
+    parser.add_argument("--symbols", type=int, default=12000)
     parser.add_argument("--samples", type=int, default=20000)
     args = parser.parse_args()
 
@@ -636,8 +787,9 @@ def main():
         write_front_vectors(rng, args.samples, stim, expect, chain)
     with open(args.out / "eng_in.txt", "w") as stim, \
             open(args.out / "eng_exp.txt", "w") as expect:
-        for code in CONSTELLATIONS:
-            write_engine_vectors(rng, args.symbols, code, stim, expect)
+        channel = Channel(RESET_CONFIG)
+        for code in (0, 1, 2, 3, 4, 5):
+            write_engine_vectors(rng, args.symbols, code, channel, stim, expect)
 
 
 if __name__ == "__main__":

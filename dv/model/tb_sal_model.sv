@@ -8,8 +8,8 @@ module tb_sal_model;
   import sal_model_pkg::*;
 
   localparam int unsigned MAX_ERRORS = 20;
-  localparam int unsigned FE_FIELDS = 11;
-  localparam int unsigned ENGINE_SCALARS = 41;
+  localparam int unsigned FE_FIELDS = 12;
+  localparam int unsigned ENGINE_SCALARS = 52;
   localparam int unsigned ENGINE_FIELDS = ENGINE_SCALARS + 4 * MODEL_TAPS;
 
   localparam string FE_NAMES[FE_FIELDS] = '{
@@ -23,7 +23,8 @@ module tb_sal_model;
       "need",
       "on_time",
       "integ",
-      "step_adj"
+      "step_adj",
+      "agc_count"
   };
   localparam int unsigned CHAIN_FIELDS = 8;
   localparam string CHAIN_NAMES[CHAIN_FIELDS] = '{
@@ -37,6 +38,7 @@ module tb_sal_model;
       "theta"
   };
   localparam string ENGINE_NAMES[ENGINE_SCALARS] = '{
+      "index",
       "init",
       "sat_count",
       "z.i",
@@ -57,6 +59,12 @@ module tb_sal_model;
       "window_end",
       "window_pwr",
       "window_flags",
+      "hold",
+      "pi_loop",
+      "pwr_stat",
+      "armed",
+      "lock_now",
+      "seeded",
       "theta",
       "integ",
       "pend_err.i",
@@ -72,7 +80,11 @@ module tb_sal_model;
       "var_sum",
       "pwr64",
       "pwr256",
-      "prev_pwr256",
+      "pwr_hist[0]",
+      "pwr_hist[1]",
+      "pwr_hist[2]",
+      "pwr_hist[3]",
+      "age",
       "sat_sum",
       "flag_sum",
       "lock_run",
@@ -80,7 +92,7 @@ module tb_sal_model;
       "acq_windows"
   };
 
-  localparam string COVER_NAMES[9] = '{
+  localparam string COVER_NAMES[21] = '{
       "declare",
       "locked",
       "saturation",
@@ -89,7 +101,19 @@ module tb_sal_model;
       "theta wrap",
       "auto tracking",
       "trk mode",
-      "acq mode"
+      "acq mode",
+      "auto gain1 mode",
+      "auto gear shift",
+      "integrator seed",
+      "equalizer hold",
+      "plateau armed",
+      "plateau declare",
+      "unlock declare",
+      "mode reacquire",
+      "deposit",
+      "deposit at pick",
+      "reserved qam",
+      "fast start"
   };
 
   string       vectors;
@@ -115,44 +139,25 @@ module tb_sal_model;
   // ==========================================================================
   // Front end
   // ==========================================================================
-  // Register reset values of the channel and global settings
-  function automatic chan_cfg_t reset_cfg();
-    chan_cfg_t value;
-    value = '0;
-    value.qam = QAM32;
-    value.loop_mode = LOOP_AUTO;
-    value.auto_reacq = 1'b1;
-    value.mu_acq = 5'd14;
-    value.mu_trk = 5'd16;
-    value.ref_tap = TAP_IDX_W'(6);
-    value.loop_kp = 4'd2;
-    value.loop_ki = 5'd8;
-    return value;
-  endfunction
-
-  function automatic global_cfg_t reset_global(input logic [AGC_TARGET_W-1:0] agc_target);
+  // Register reset values, with the front-end settings of an R record
+  function automatic global_cfg_t front_global(input int values[6]);
     global_cfg_t value;
-    value = '0;
-    value.agc_target = agc_target;
-    value.lock_var = 24'd2048;
-    value.unlock_var = 26'd32768;
-    value.lock_pwr = 28'd65536;
-    value.unlock_pwr = 30'd1048576;
-    value.plateau_shift = 4'd4;
-    value.sat_limit = 16'd64;
-    value.acq_timeout = 8'd32;
+    value = model_reset_global();
+    value.agc_target = AGC_TARGET_W'(values[0]);
+    value.agc_fast_len = AID_COUNT_W'(values[4]);
+    value.agc_fast_shift = 5'(values[5]);
     return value;
   endfunction
 
   // The same raw samples go through a front-end model alone and through a
   // whole channel model
   task automatic check_front_end(output int unsigned samples, output int unsigned outputs,
-                                 output int unsigned chained);
+                                 output int unsigned chained, ref int unsigned seen[string]);
     int              stim;
     int              golden;
     int              golden_chain;
     string           kind;
-    int              values       [           4];
+    int              values       [           6];
     longint          got          [   FE_FIELDS];
     longint          want;
     longint          chain_got    [CHAIN_FIELDS];
@@ -173,13 +178,23 @@ module tb_sal_model;
         stim, "%s", kind
     ) == 1) begin
       if (kind == "R") begin
-        void'($fscanf(stim, "%d %d %d %d", values[0], values[1], values[2], values[3]));
-        fe = new(values[0], values[1], values[2], values[3]);
+        void'($fscanf(
+            stim,
+            "%d %d %d %d %d %d",
+            values[0],
+            values[1],
+            values[2],
+            values[3],
+            values[4],
+            values[5]
+        ));
+        fe = new(values[0], values[1], values[2], values[3], values[4], values[5]);
         stat = '0;
         stat.agc_shift = 5'(values[1]);
         stat.tr_kp = 5'(values[2]);
         stat.tr_ki = 5'(values[3]);
-        channel = new(stat, reset_global(AGC_TARGET_W'(values[0])), reset_cfg());
+        channel = new(stat, front_global(values), model_reset_cfg());
+        if (values[4] != 0) seen["fast start"]++;
         continue;
       end
       if (kind != "X") begin
@@ -201,6 +216,7 @@ module tb_sal_model;
       got[8]  = zext(64'(state.on_time), 1);
       got[9]  = sext(64'(state.integ), TR_INTEG_W);
       got[10] = sext(64'(state.step_adj), TR_INTEG_W);
+      got[11] = zext(64'(state.agc_count), AID_COUNT_W);
       if (state.hist[0].i != T2_W'(fe.hist_i[0]) || state.prev.q != T2_W'(fe.prev_q)
           || state.mid.i != T2_W'(fe.mid_i) || state.hist[3].q != T2_W'(fe.hist_q[3])) begin
         $fatal(1, "FAIL: packed front-end state disagrees with the model fields");
@@ -260,47 +276,58 @@ module tb_sal_model;
     chan_state_t s;
     s = r.state;
     got = '{default: 0};
-    got[0] = longint'(r.init);
-    got[1] = zext(64'(r.sat_count), SAT_COUNT_W);
-    got[2] = sext(64'(r.z.i), Z_W);
-    got[3] = sext(64'(r.z.q), Z_W);
-    got[4] = zext(64'(r.theta_before), PHASE_W);
-    got[5] = sext(64'(r.phasor_cos), 16);
-    got[6] = sext(64'(r.phasor_sin), 16);
-    got[7] = sext(64'(r.zd.i), Z_W);
-    got[8] = sext(64'(r.zd.q), Z_W);
-    got[9] = zext(64'(r.symbol.hard_i), LEVEL_W);
-    got[10] = zext(64'(r.symbol.hard_q), LEVEL_W);
-    got[11] = sext(64'(r.symbol.soft_i), SOFT_W);
-    got[12] = sext(64'(r.symbol.soft_q), SOFT_W);
-    got[13] = zext(64'(r.flags), 2);
-    got[14] = sext(64'(r.eps), 16);
-    got[15] = zext(64'(r.symbol.lock), 1);
-    got[16] = zext(64'(r.declare), 1);
-    got[17] = zext(64'(r.window_end), 1);
-    got[18] = zext(64'(r.window_pwr), 30);
-    got[19] = zext(64'(r.window_flags), 10);
-    got[20] = zext(64'(s.theta), PHASE_W);
-    got[21] = zext(64'(s.integ), PHASE_W);
-    got[22] = sext(64'(s.pend_err.i), ERR_W);
-    got[23] = sext(64'(s.pend_err.q), ERR_W);
-    got[24] = zext(64'(s.pend_flags), 2);
-    got[25] = zext(64'(s.pend_mu), 5);
-    got[26] = zext(64'(s.pend_leak), 4);
-    got[27] = zext(64'(s.locked), 1);
-    got[28] = zext(64'(s.tracking), 1);
-    got[29] = zext(64'(s.win_count), 8);
-    got[30] = sext(64'(s.eps_sum), 22);
-    got[31] = zext(64'(s.eps_sq_sum), 29);
-    got[32] = zext(64'(s.var_sum), 26);
-    got[33] = zext(64'(s.pwr64), 28);
-    got[34] = zext(64'(s.pwr256), 30);
-    got[35] = zext(64'(s.prev_pwr256), 30);
-    got[36] = zext(64'(s.sat_sum), 16);
-    got[37] = zext(64'(s.flag_sum), 10);
-    got[38] = zext(64'(s.lock_run), 2);
-    got[39] = zext(64'(s.bad_run), 2);
-    got[40] = zext(64'(s.acq_windows), 8);
+    got[0] = longint'(r.index);
+    got[1] = longint'(r.init);
+    got[2] = zext(64'(r.sat_count), SAT_COUNT_W);
+    got[3] = sext(64'(r.z.i), Z_W);
+    got[4] = sext(64'(r.z.q), Z_W);
+    got[5] = zext(64'(r.theta_before), PHASE_W);
+    got[6] = sext(64'(r.phasor_cos), 16);
+    got[7] = sext(64'(r.phasor_sin), 16);
+    got[8] = sext(64'(r.zd.i), Z_W);
+    got[9] = sext(64'(r.zd.q), Z_W);
+    got[10] = zext(64'(r.symbol.hard_i), LEVEL_W);
+    got[11] = zext(64'(r.symbol.hard_q), LEVEL_W);
+    got[12] = sext(64'(r.symbol.soft_i), SOFT_W);
+    got[13] = sext(64'(r.symbol.soft_q), SOFT_W);
+    got[14] = zext(64'(r.flags), 2);
+    got[15] = sext(64'(r.eps), 16);
+    got[16] = zext(64'(r.symbol.lock), 1);
+    got[17] = zext(64'(r.declare), 1);
+    got[18] = zext(64'(r.window_end), 1);
+    got[19] = zext(64'(r.window_pwr), PWR256_W);
+    got[20] = zext(64'(r.window_flags), 10);
+    got[21] = zext(64'(r.hold), 1);
+    got[22] = zext(64'(r.pi_loop), 1);
+    got[23] = zext(64'(r.pwr_stat), 1);
+    got[24] = zext(64'(r.armed), 1);
+    got[25] = zext(64'(r.lock_now), 1);
+    got[26] = zext(64'(r.seeded), 1);
+    got[27] = zext(64'(s.theta), PHASE_W);
+    got[28] = zext(64'(s.integ), PHASE_W);
+    got[29] = sext(64'(s.pend_err.i), ERR_W);
+    got[30] = sext(64'(s.pend_err.q), ERR_W);
+    got[31] = zext(64'(s.pend_flags), 2);
+    got[32] = zext(64'(s.pend_mu), 5);
+    got[33] = zext(64'(s.pend_leak), 4);
+    got[34] = zext(64'(s.locked), 1);
+    got[35] = zext(64'(s.tracking), 1);
+    got[36] = zext(64'(s.win_count), 8);
+    got[37] = sext(64'(s.eps_sum), 22);
+    got[38] = zext(64'(s.eps_sq_sum), 29);
+    got[39] = zext(64'(s.var_sum), 26);
+    got[40] = zext(64'(s.pwr64), 28);
+    got[41] = zext(64'(s.pwr256), PWR256_W);
+    got[42] = zext(64'(s.pwr_hist[0]), PWR256_W);
+    got[43] = zext(64'(s.pwr_hist[1]), PWR256_W);
+    got[44] = zext(64'(s.pwr_hist[2]), PWR256_W);
+    got[45] = zext(64'(s.pwr_hist[3]), PWR256_W);
+    got[46] = zext(64'(s.age), AGE_W);
+    got[47] = zext(64'(s.sat_sum), 16);
+    got[48] = zext(64'(s.flag_sum), 10);
+    got[49] = zext(64'(s.lock_run), 2);
+    got[50] = zext(64'(s.bad_run), 2);
+    got[51] = zext(64'(s.acq_windows), 8);
     for (int j = 0; j < MODEL_TAPS; j++) begin
       got[ENGINE_SCALARS+2*j] = engine.tap_i[j];
       got[ENGINE_SCALARS+2*j+1] = engine.tap_q[j];
@@ -324,12 +351,21 @@ module tb_sal_model;
     );
   endfunction
 
+  function automatic void read_values(input int stim, input string kind, input int unsigned count,
+                                      ref int values[96]);
+    for (int unsigned k = 0; k < count; k++) begin
+      if ($fscanf(stim, "%d", values[k]) != 1) begin
+        $fatal(1, "FAIL: eng_in.txt record %s has fewer than %0d values", kind, count);
+      end
+    end
+  endfunction
+
   task automatic check_engine(output int unsigned symbols, ref int unsigned seen[string]);
     int              stim;
     int              golden;
     string           kind;
-    int              values  [            9];
-    longint          got     [ENGINE_FIELDS];
+    int              values     [           96];
+    longint          got        [ENGINE_FIELDS];
     longint          want;
     chan_static_t    stat;
     global_cfg_t     glb;
@@ -338,11 +374,15 @@ module tb_sal_model;
     t2_t             newer;
     sal_chan_model   channel;
     sal_eng_result_t result;
+    sal_deposit_t    deposit;
+    tap_t            readback   [   MODEL_TAPS];
+    bit              changing;
+    bit              was_locked;
 
     stim = open_file("eng_in.txt", "r");
     golden = open_file("eng_exp.txt", "r");
     stat = '0;
-    glb = '0;
+    glb = model_reset_global();
     cfg = '0;
     channel = new(stat, glb, cfg);
     symbols = 0;
@@ -351,17 +391,7 @@ module tb_sal_model;
     ) == 1) begin
       case (kind)
         "G": begin
-          void'($fscanf(
-              stim,
-              "%d %d %d %d %d %d %d",
-              values[0],
-              values[1],
-              values[2],
-              values[3],
-              values[4],
-              values[5],
-              values[6]
-          ));
+          read_values(stim, kind, 10, values);
           glb.lock_var = 24'(values[0]);
           glb.unlock_var = 26'(values[1]);
           glb.lock_pwr = 28'(values[2]);
@@ -369,22 +399,13 @@ module tb_sal_model;
           glb.plateau_shift = 4'(values[4]);
           glb.sat_limit = 16'(values[5]);
           glb.acq_timeout = 8'(values[6]);
+          glb.eq_hold = AID_COUNT_W'(values[7]);
+          glb.plateau_arm = AID_COUNT_W'(values[8]);
+          glb.plateau_horizon = 3'(values[9]);
           channel.set_global(glb);
         end
         "C": begin
-          void'($fscanf(
-              stim,
-              "%d %d %d %d %d %d %d %d %d",
-              values[0],
-              values[1],
-              values[2],
-              values[3],
-              values[4],
-              values[5],
-              values[6],
-              values[7],
-              values[8]
-          ));
+          read_values(stim, kind, 11, values);
           cfg.qam = qam_e'(values[0]);
           cfg.mu_acq = 5'(values[1]);
           cfg.mu_trk = 5'(values[2]);
@@ -393,17 +414,49 @@ module tb_sal_model;
           cfg.loop_mode = loop_mode_e'(values[5]);
           cfg.loop_kp = 4'(values[6]);
           cfg.loop_ki = 5'(values[7]);
-          cfg.auto_reacq = values[8] != 0;
+          cfg.acq_kp = 4'(values[8]);
+          cfg.acq_ki = 5'(values[9]);
+          cfg.auto_reacq = values[10] != 0;
           channel.apply_cfg(cfg);
         end
         "I": begin
-          void'($fscanf(stim, "%d", values[0]));
+          read_values(stim, kind, 1, values);
           channel.apply_init(init_e'(values[0]));
+        end
+        "D": begin
+          read_values(stim, kind, 5, values);
+          deposit.write_phase = values[1] != 0;
+          deposit.theta = PHASE_W'(values[2]);
+          deposit.integ = PHASE_W'(values[3]);
+          deposit.write_taps = values[4] != 0;
+          if (deposit.write_taps) begin
+            int tap_values[96];
+            read_values(stim, kind, 2 * MODEL_TAPS, tap_values);
+            for (int j = 0; j < MODEL_TAPS; j++) begin
+              deposit.taps[j].i = TAP_W'(tap_values[2*j]);
+              deposit.taps[j].q = TAP_W'(tap_values[2*j+1]);
+            end
+          end
+          if (values[0] != 0) begin
+            channel.schedule_deposit(deposit, channel.symbols);
+            seen["deposit at pick"]++;
+          end else begin
+            channel.deposit(deposit);
+            seen["deposit"]++;
+            channel.read_taps(readback);
+            if (deposit.write_taps && readback != deposit.taps) begin
+              note_error($sformatf("taps read after the deposit before symbol %0d differ", symbols
+                         ));
+            end
+          end
         end
         "S": begin
           void'($fscanf(stim, "%d %d %d %d", values[0], values[1], values[2], values[3]));
-          older  = '{i: T2_W'(values[0]), q: T2_W'(values[1])};
-          newer  = '{i: T2_W'(values[2]), q: T2_W'(values[3])};
+          older = '{i: T2_W'(values[0]), q: T2_W'(values[1])};
+          newer = '{i: T2_W'(values[2]), q: T2_W'(values[3])};
+          was_locked = channel.engine.st.locked;
+          changing = channel.cfg_due && (channel.cfg_next.loop_mode != channel.cfg.loop_mode
+              || channel.cfg_next.qam != channel.cfg.qam);
           result = channel.push_pair(older, newer);
           engine_values(result, channel.engine, got);
           for (int f = 0; f < ENGINE_FIELDS; f++) begin
@@ -417,6 +470,11 @@ module tb_sal_model;
                   ));
             end
           end
+          // Gain-one form against the running sum of detector outputs
+          if (!result.pi_loop && result.theta_after
+              != PHASE_W'(result.theta_before + PHASE_W'(longint'(result.eps) * 256))) begin
+            note_error($sformatf("engine symbol %0d theta is not the running sum of eps", symbols));
+          end
           if (result.declare) seen["declare"]++;
           if (result.symbol.lock) seen["locked"]++;
           if (result.sat_count != 0) seen["saturation"]++;
@@ -426,6 +484,15 @@ module tb_sal_model;
           if (channel.cfg.loop_mode == LOOP_AUTO && result.state.tracking) seen["auto tracking"]++;
           if (channel.cfg.loop_mode == LOOP_TRK) seen["trk mode"]++;
           if (channel.cfg.loop_mode == LOOP_ACQ) seen["acq mode"]++;
+          if (channel.cfg.loop_mode == LOOP_AUTO_GAIN1) seen["auto gain1 mode"]++;
+          if (channel.cfg.loop_mode == LOOP_AUTO && result.lock_now) seen["auto gear shift"]++;
+          if (result.seeded) seen["integrator seed"]++;
+          if (result.hold) seen["equalizer hold"]++;
+          if (result.armed) seen["plateau armed"]++;
+          if (result.armed && result.declare) seen["plateau declare"]++;
+          if (was_locked && result.init == INIT_NONE && result.declare) seen["unlock declare"]++;
+          if (changing && result.init == INIT_REACQ) seen["mode reacquire"]++;
+          if (int'(channel.cfg.qam) > 4) seen["reserved qam"]++;
           symbols++;
         end
         default: $fatal(1, "FAIL: eng_in.txt record %s", kind);
@@ -453,7 +520,7 @@ module tb_sal_model;
     if (!$value$plusargs("vectors=%s", vectors)) begin
       $fatal(1, "FAIL: +vectors=DIR not given");
     end
-    check_front_end(samples, outputs, chained);
+    check_front_end(samples, outputs, chained, seen);
     $display("front end: %0d samples, %0d T/2 outputs, %0d symbols end to end", samples, outputs,
              chained);
     check_engine(symbols, seen);
@@ -473,7 +540,7 @@ module tb_sal_model;
       min_samples = 20000;
     end
     if (!$value$plusargs("min_symbols=%d", min_symbols)) begin
-      min_symbols = 25000;
+      min_symbols = 60000;
     end
     if (samples < min_samples || symbols < min_symbols) begin
       $fatal(1, "FAIL: only %0d samples and %0d symbols checked", samples, symbols);
