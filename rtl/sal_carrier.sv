@@ -25,7 +25,7 @@ module sal_carrier
   localparam int unsigned SLICE_STAGE = DEROTATE_STAGE + 2;
   localparam int unsigned DETECT_STAGE = SLICE_STAGE + 2;
   localparam int unsigned ERROR_STAGE = DETECT_STAGE + 3;
-  localparam int unsigned POWER_STAGE = DETECT_STAGE + 5;
+  localparam int unsigned POWER_STAGE = DETECT_STAGE + 6;
   localparam int unsigned UPDATE_STAGE = DETECT_STAGE + 8;
   localparam int unsigned RETIRE_STAGE = UPDATE_STAGE + 2;
   localparam int unsigned CARRIER_LATENCY = RETIRE_STAGE + 1;
@@ -43,7 +43,7 @@ module sal_carrier
   localparam int unsigned HEADER_DEPTH = (RETIRE_STAGE + SLOT_CYCLES - 1) / SLOT_CYCLES;
   localparam int unsigned HEADER_INDEX_W = $clog2(HEADER_DEPTH);
 
-  localparam int unsigned POWER_W = 22;
+  localparam int unsigned POWER_W = ERR_POWER_W;
   localparam int unsigned PRODUCT_W = Z_W + PHASOR_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned DEROTATE_SHIFT = $clog2(PHASOR_ONE);
@@ -52,6 +52,13 @@ module sal_carrier
   localparam logic signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
   localparam logic signed [Z_W-1:0] Z_MIN = {1'b1, {(Z_W - 1) {1'b0}}};
   localparam logic signed [ANGLE_W-1:0] EPS_LIMIT = ANGLE_W'(1) <<< (ANGLE_W - 2);
+
+  localparam int unsigned ACQ_W = $bits(slot.state.acq_windows);
+  localparam int unsigned HORIZON_W = $bits(cfg.glb.plateau_horizon);
+  localparam int unsigned ARM_W = $bits(cfg.glb.eq_hold) + 1;
+  localparam int unsigned WINDOW_SHIFT = 8;
+  localparam int unsigned ARM_COMPARE_W = ACQ_W + WINDOW_SHIFT;
+  localparam logic [HORIZON_W-1:0] HORIZON_MAX = HORIZON_W'(PWR_HIST_DEPTH);
 
   if (CARRIER_LATENCY != RETIRE_LATENCY) begin : g_latency_check
     $error(
@@ -74,6 +81,10 @@ module sal_carrier
     gen_t        gen;
     qam_e        qam;
     loop_mode_e  loop_mode;
+    logic [3:0]  power_shift;
+    logic        pi_mode;
+    logic        power_statistic;
+    logic        plateau_armed;
     logic [3:0]  loop_kp;
     logic [4:0]  loop_ki;
     chan_state_t state;
@@ -97,6 +108,48 @@ module sal_carrier
   endfunction
 
   // ==========================================================================
+  // Loop form, gains and rules at slot start
+  // ==========================================================================
+  // AUTO runs its PI loop on the acquisition gains until it tracks, and
+  // AUTO_GAIN1 runs the gain-one loop until then.
+  loop_mode_e       slot_mode;
+  logic             acquisition_gains;
+  logic             slot_pi_mode;
+  logic             slot_power_statistic;
+  logic             slot_hold;
+  logic       [3:0] slot_power_shift;
+
+  assign slot_mode = slot.ctl.cfg.loop_mode;
+  assign acquisition_gains = slot_mode == LOOP_AUTO && !slot.state.tracking;
+  assign slot_pi_mode = slot_mode == LOOP_TRK || slot_mode == LOOP_AUTO
+                        || (slot_mode == LOOP_AUTO_GAIN1 && slot.state.tracking);
+  assign slot_power_statistic = slot_mode == LOOP_TRK || slot_mode == LOOP_AUTO;
+  assign slot_hold = slot.state.age < cfg.glb.eq_hold;
+
+  // Codes above 256-QAM take the 16-QAM shift, as they slice as 16-QAM
+  always_comb begin
+    slot_power_shift = QAM_PWR_SHIFT[QAM16];
+    for (int unsigned code = 0; code < $size(QAM_PWR_SHIFT); code++) begin
+      if (slot.ctl.cfg.qam == qam_e'(code)) begin
+        slot_power_shift = QAM_PWR_SHIFT[code];
+      end
+    end
+  end
+
+  // Plateau arming: with H = min(horizon, 4) and j the window index, the rule
+  // is armed when H > 0, j >= H and (j - H) * 256 >= EQ_HOLD + PLATEAU_ARM.
+  logic [HORIZON_W-1:0] horizon;
+  logic [      ACQ_W:0] window_gap;
+  logic [    ARM_W-1:0] arm_symbols;
+  logic                 slot_plateau_armed;
+
+  assign horizon = (cfg.glb.plateau_horizon > HORIZON_MAX) ? HORIZON_MAX : cfg.glb.plateau_horizon;
+  assign window_gap = (ACQ_W + 1)'(slot.state.acq_windows) - (ACQ_W + 1)'(horizon);
+  assign arm_symbols = ARM_W'(cfg.glb.eq_hold) + ARM_W'(cfg.glb.plateau_arm);
+  assign slot_plateau_armed = (horizon != '0) && !window_gap[ACQ_W]
+      && ({window_gap[ACQ_W-1:0], WINDOW_SHIFT'(0)} >= ARM_COMPARE_W'(arm_symbols));
+
+  // ==========================================================================
   // Slot headers and stage valids
   // ==========================================================================
   header_t       [HEADER_DEPTH-1:0] header_ring;
@@ -104,15 +157,20 @@ module sal_carrier
   header_index_t                    write_index;
   logic          [  RETIRE_STAGE:1] stage_valid;
   header_index_t [  RETIRE_STAGE:1] stage_index;
+  logic          [  DETECT_STAGE:1] hold_q;
 
   always_comb begin
     header_in                  = '0;
     header_in.channel          = slot.channel;
     header_in.gen              = slot.ctl.gen;
     header_in.qam              = slot.ctl.cfg.qam;
-    header_in.loop_mode        = slot.ctl.cfg.loop_mode;
-    header_in.loop_kp          = slot.ctl.cfg.loop_kp;
-    header_in.loop_ki          = slot.ctl.cfg.loop_ki;
+    header_in.loop_mode        = slot_mode;
+    header_in.power_shift      = slot_power_shift;
+    header_in.pi_mode          = slot_pi_mode;
+    header_in.power_statistic  = slot_power_statistic;
+    header_in.plateau_armed    = slot_plateau_armed;
+    header_in.loop_kp          = acquisition_gains ? slot.ctl.cfg.acq_kp : slot.ctl.cfg.loop_kp;
+    header_in.loop_ki          = acquisition_gains ? slot.ctl.cfg.acq_ki : slot.ctl.cfg.loop_ki;
     header_in.state            = slot.state;
     header_in.state.pend_err   = '0;
     header_in.state.pend_flags = '0;
@@ -144,6 +202,7 @@ module sal_carrier
 
   always_ff @(posedge clk) begin
     stage_index <= {stage_index[RETIRE_STAGE-1:1], write_index};
+    hold_q      <= {hold_q[DETECT_STAGE-1:1], slot_hold};
   end
 
   // ==========================================================================
@@ -204,8 +263,13 @@ module sal_carrier
   header_index_t       retire_index;
   qam_e                slice_qam;
   qam_e                slice_qam_q;
+  logic          [3:0] power_shift;
+  logic          [3:0] power_shift_q;
   chan_state_t         update_state;
   loop_mode_e          update_loop_mode;
+  logic                update_pi_mode;
+  logic                update_power_statistic;
+  logic                update_plateau_armed;
   logic          [3:0] update_loop_kp;
   logic          [4:0] update_loop_ki;
   chan_t               retire_channel;
@@ -228,17 +292,37 @@ module sal_carrier
     slice_qam_q <= slice_qam;
   end
 
+  // The power shift is read one cycle ahead of the power stage
   always_comb begin
-    update_state     = header_ring[0].state;
-    update_loop_mode = header_ring[0].loop_mode;
-    update_loop_kp   = header_ring[0].loop_kp;
-    update_loop_ki   = header_ring[0].loop_ki;
+    power_shift = header_ring[0].power_shift;
+    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
+      if (stage_index[POWER_STAGE-2] == header_index_t'(entry)) begin
+        power_shift = header_ring[entry].power_shift;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    power_shift_q <= power_shift;
+  end
+
+  always_comb begin
+    update_state           = header_ring[0].state;
+    update_loop_mode       = header_ring[0].loop_mode;
+    update_pi_mode         = header_ring[0].pi_mode;
+    update_power_statistic = header_ring[0].power_statistic;
+    update_plateau_armed   = header_ring[0].plateau_armed;
+    update_loop_kp         = header_ring[0].loop_kp;
+    update_loop_ki         = header_ring[0].loop_ki;
     for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
       if (update_index == header_index_t'(entry)) begin
-        update_state     = header_ring[entry].state;
-        update_loop_mode = header_ring[entry].loop_mode;
-        update_loop_kp   = header_ring[entry].loop_kp;
-        update_loop_ki   = header_ring[entry].loop_ki;
+        update_state           = header_ring[entry].state;
+        update_loop_mode       = header_ring[entry].loop_mode;
+        update_pi_mode         = header_ring[entry].pi_mode;
+        update_power_statistic = header_ring[entry].power_statistic;
+        update_plateau_armed   = header_ring[entry].plateau_armed;
+        update_loop_kp         = header_ring[entry].loop_kp;
+        update_loop_ki         = header_ring[entry].loop_ki;
       end
     end
   end
@@ -310,8 +394,10 @@ module sal_carrier
       .phasor     (phasor_q[PHASOR_HOLD]),
       .decision   (decision),
       .beta       (beta),
+      .hold       (hold_q[DETECT_STAGE]),
       .gated_error(gated_error),
       .flags      (flags),
+      .power_shift(power_shift_q),
       .error_power(error_power)
   );
 
@@ -340,21 +426,24 @@ module sal_carrier
   sal_lock_detector #(
       .POWER_W(POWER_W)
   ) u_lock_detector (
-      .clk         (clk),
-      .thresholds  (cfg.glb),
-      .state       (symbol_state),
-      .loop_mode   (update_loop_mode),
-      .loop_kp     (update_loop_kp),
-      .loop_ki     (update_loop_ki),
-      .phi         (phi),
-      .eps         (eps),
-      .error_power (error_power_q[POWER_HOLD]),
-      .sat_count   (sat_count_q[UPDATE_STAGE-DEROTATE_STAGE]),
-      .next_state  (next_state),
-      .declare     (declare),
-      .window_end  (window_end),
-      .window_pwr  (window_pwr),
-      .window_flags(window_flags)
+      .clk            (clk),
+      .thresholds     (cfg.glb),
+      .state          (symbol_state),
+      .loop_mode      (update_loop_mode),
+      .pi_mode        (update_pi_mode),
+      .power_statistic(update_power_statistic),
+      .plateau_armed  (update_plateau_armed),
+      .loop_kp        (update_loop_kp),
+      .loop_ki        (update_loop_ki),
+      .phi            (phi),
+      .eps            (eps),
+      .error_power    (error_power_q[POWER_HOLD]),
+      .sat_count      (sat_count_q[UPDATE_STAGE-DEROTATE_STAGE]),
+      .next_state     (next_state),
+      .declare        (declare),
+      .window_end     (window_end),
+      .window_pwr     (window_pwr),
+      .window_flags   (window_flags)
   );
 
   // ==========================================================================
@@ -472,6 +561,70 @@ module sal_carrier
   level_q_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[DETECT_STAGE] |-> (LEVEL_W + 1)'(decided.level_q) < decided_levels);
+
+  // Lock detector output against the state at slot start. The checks read
+  // only some fields of the header.
+  // verilator lint_off UNUSEDSIGNAL
+  header_t                   check_header;
+  chan_state_t               check_start;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [ANGLE_W-1:0] eps_1_q;
+  logic signed [ANGLE_W-1:0] eps_2_q;
+  logic signed [PHASE_W-1:0] integral_step;
+  logic        [PHASE_W-1:0] integ_expected;
+  logic                      check_held;
+  logic                      check_tracking_set;
+  logic        [  AGE_W-1:0] age_expected;
+
+  always_ff @(posedge clk) begin
+    eps_1_q <= eps;
+    eps_2_q <= eps_1_q;
+  end
+
+  assign check_header = header_ring[retire_index];
+  assign check_start = check_header.state;
+  assign integral_step = (PHASE_W'(eps_2_q) <<< (PHASE_W - ANGLE_W)) >>> check_header.loop_ki;
+  assign integ_expected = check_start.integ + integral_step;
+  assign check_held = check_start.age < cfg.glb.eq_hold;
+  assign check_tracking_set = next_state.tracking && !check_start.tracking;
+  assign age_expected = (&check_start.age) ? check_start.age : check_start.age + 1'b1;
+
+  hold_clears_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && check_held
+                   |-> next_state.pend_flags == '0 && next_state.pend_err == '0);
+
+  tracking_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && check_start.tracking |-> next_state.tracking);
+
+  tracking_set_by_automatic_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && check_tracking_set
+                   |-> next_state.locked && !check_start.locked
+                   && (check_header.loop_mode == LOOP_AUTO
+                       || check_header.loop_mode == LOOP_AUTO_GAIN1));
+
+  automatic_lock_keeps_integrator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && check_header.loop_mode == LOOP_AUTO
+                   |-> next_state.integ == integ_expected);
+
+  gain_one_keeps_integrator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && !check_header.pi_mode && !check_tracking_set
+                   |-> next_state.integ == check_start.integ);
+
+  age_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] |-> next_state.age == age_expected);
+
+  history_shifts_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE]
+                   |-> next_state.pwr_hist == (window_end
+                       ? {check_start.pwr_hist[PWR_HIST_DEPTH-2:0], window_pwr}
+                       : check_start.pwr_hist));
 `endif
 
 endmodule

@@ -40,8 +40,8 @@ module sal_context
   localparam int unsigned REF_ROW_W = TAP_IDX_W - LANE_W;
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(NUM_ROWS - 1);
 
-  // Initial channel state of the algorithm
-  localparam chan_state_t STATE_INIT = '{prev_pwr256: '1, default: '0};
+  // Initial channel state of the algorithm, tracking set apart
+  localparam chan_state_t STATE_INIT = '{pwr_hist: '1, default: '0};
 
   // Row read in flight with what its initialization needs
   typedef struct packed {
@@ -79,6 +79,7 @@ module sal_context
   chan_t header_channel;
   pick_ctl_t header_ctl;
   chan_state_t header_state;
+  chan_state_t header_init_state;
   pair_t header_fresh;
 
   logic slot_valid;
@@ -245,13 +246,19 @@ module sal_context
     end
   end
 
+  // A TRK channel tracks from its first symbol
+  always_comb begin
+    header_init_state          = STATE_INIT;
+    header_init_state.tracking = header_ctl.cfg.loop_mode == LOOP_TRK;
+  end
+
   always_ff @(posedge clk) begin
     if (header_fresh_valid) begin
       slot_channel <= header_channel;
       slot_ctl     <= header_ctl;
       slot_fresh   <= header_fresh;
       if (header_ctl.init == INIT_FULL || header_ctl.init == INIT_REACQ) begin
-        slot_state <= STATE_INIT;
+        slot_state <= header_init_state;
       end else begin
         slot_state <= header_state;
       end
@@ -391,6 +398,11 @@ module sal_context
 
   slot_three_cycles_after_pick :
   assert property (@(posedge clk) disable iff (!rst_n) pick.valid |-> ##3 slot.valid);
+
+  slot_initial_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot.valid && slot.ctl.init != INIT_NONE |-> slot.state.age == '0 && !slot.state.locked
+      && &slot.state.pwr_hist && slot.state.tracking == (slot.ctl.cfg.loop_mode == LOOP_TRK));
 `endif
 
 `ifdef FORMAL

@@ -5,13 +5,17 @@
 module sal_lock_detector
   import sal_pkg::*;
 #(
-    parameter int unsigned POWER_W = 22
+    parameter int unsigned POWER_W = ERR_POWER_W
 ) (
     input  logic                          clk,
     input  global_cfg_t                   thresholds,
-    // Cycle 0: the symbol's state, its pending update already in place
+    // Cycle 0: the symbol's state, its pending update already in place, and
+    // the loop form, gains and rules chosen at slot start
     input  chan_state_t                   state,
     input  loop_mode_e                    loop_mode,
+    input  logic                          pi_mode,
+    input  logic                          power_statistic,
+    input  logic                          plateau_armed,
     input  logic        [            3:0] loop_kp,
     input  logic        [            4:0] loop_ki,
     input  angle_t                        phi,
@@ -33,7 +37,10 @@ module sal_lock_detector
   localparam int unsigned EPS_SQ_W = $bits(state.eps_sq_sum);
   localparam int unsigned VAR_W = $bits(state.var_sum);
   localparam int unsigned PWR64_W = $bits(state.pwr64);
-  localparam int unsigned PWR256_W = $bits(state.pwr256);
+  localparam int unsigned WINDOW_PWR_W = $bits(state.pwr256);
+  localparam int unsigned HISTORY_INDEX_W = $clog2(PWR_HIST_DEPTH);
+  localparam int unsigned AGE_FIELD_W = $bits(state.age);
+  localparam int unsigned HORIZON_W = $bits(thresholds.plateau_horizon);
   localparam int unsigned SAT_SUM_W = $bits(state.sat_sum);
   localparam int unsigned FLAG_SUM_W = $bits(state.flag_sum);
   localparam int unsigned RUN_W = $bits(state.lock_run);
@@ -51,39 +58,35 @@ module sal_lock_detector
 
   localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(2);
   localparam logic [ACQ_W-1:0] ACQ_MAX = '1;
+  localparam logic [AGE_FIELD_W-1:0] AGE_MAX = '1;
+  localparam logic [HISTORY_INDEX_W-1:0] HISTORY_LAST = HISTORY_INDEX_W'(PWR_HIST_DEPTH - 1);
   localparam logic [SAT_SUM_W-1:0] SAT_SUM_MAX = '1;
   localparam logic signed [FIX_BASE_W-1:0] QUARTER_TURN = FIX_BASE_W'(1) <<< (ANGLE_W - 2);
 
   typedef logic signed [MARGIN_W-1:0] margin_t;
+  typedef logic [PWR_HIST_DEPTH-1:0][WINDOW_PWR_W-1:0] history_t;
 
   // State fields carried unchanged to the rules
   typedef struct packed {
-    cplx_t               pend_err;
-    logic [1:0]          pend_flags;
-    logic [4:0]          pend_mu;
-    logic [3:0]          pend_leak;
-    logic                locked;
-    logic                tracking;
-    logic [7:0]          win_count;
-    logic [VAR_W-1:0]    var_sum;
-    logic [PWR256_W-1:0] prev_pwr256;
-    logic [RUN_W-1:0]    lock_run;
-    logic [RUN_W-1:0]    bad_run;
-    logic [ACQ_W-1:0]    acq_windows;
+    cplx_t            pend_err;
+    logic [1:0]       pend_flags;
+    logic [4:0]       pend_mu;
+    logic [3:0]       pend_leak;
+    logic             locked;
+    logic             tracking;
+    logic [7:0]       win_count;
+    logic [VAR_W-1:0] var_sum;
+    history_t         pwr_hist;
+    logic [RUN_W-1:0] lock_run;
+    logic [RUN_W-1:0] bad_run;
+    logic [ACQ_W-1:0] acq_windows;
   } carried_t;
 
   // ==========================================================================
   // Phase loop
   // ==========================================================================
-  // The loop runs as a PI loop in tracking mode, or in automatic mode once
-  // the channel tracks.
-  logic               pi_mode;
-  logic               auto_mode;
   logic [PHASE_W-1:0] loop_theta;
   logic [PHASE_W-1:0] loop_integ;
-
-  assign pi_mode   = (loop_mode == LOOP_TRK) || (loop_mode == LOOP_AUTO && state.tracking);
-  assign auto_mode = loop_mode == LOOP_AUTO;
 
   sal_phase_loop u_phase_loop (
       .clk       (clk),
@@ -103,13 +106,16 @@ module sal_lock_detector
   // eps * eps is formed from phi * phi so that the multiplier does not wait
   // for the fold. A folded eps is +-2^15 - phi, which adds 2^22 -+ 2^8 phi to
   // the square after the shift by eight.
-  logic                         fold_positive;
-  logic                         fold_negative;
-  logic signed [   ANGLE_W-1:0] phi_signed;
-  logic signed [FIX_BASE_W-1:0] fix_base;
-  logic        [ EPS_SUM_W-1:0] eps_sum_new;
-  logic        [   SAT_SUM_W:0] sat_sum_wide;
-  logic        [  PWR256_W-1:0] prev_pwr256_shifted;
+  logic                              fold_positive;
+  logic                              fold_negative;
+  logic signed [        ANGLE_W-1:0] phi_signed;
+  logic signed [     FIX_BASE_W-1:0] fix_base;
+  logic        [      EPS_SUM_W-1:0] eps_sum_new;
+  logic        [        SAT_SUM_W:0] sat_sum_wide;
+  logic        [HISTORY_INDEX_W-1:0] history_index;
+  logic        [   WINDOW_PWR_W-1:0] plateau_reference;
+  logic        [   WINDOW_PWR_W-1:0] plateau_reference_shifted;
+  logic        [    AGE_FIELD_W-1:0] age_new;
 
   assign fold_positive = phi_signed > ANGLE_W'(QUARTER_TURN);
   assign fold_negative = phi_signed < -ANGLE_W'(QUARTER_TURN);
@@ -118,30 +124,40 @@ module sal_lock_detector
                                   : QUARTER_TURN + FIX_BASE_W'(phi_signed);
   assign eps_sum_new = state.eps_sum + EPS_SUM_W'(eps);
   assign sat_sum_wide = (SAT_SUM_W + 1)'(state.sat_sum) + (SAT_SUM_W + 1)'(sat_count);
-  assign prev_pwr256_shifted = state.prev_pwr256 >> thresholds.plateau_shift;
 
-  logic                         window_short_1_q;
-  logic                         window_long_1_q;
-  logic                         pi_mode_1_q;
-  logic                         seed_allowed_1_q;
-  logic                         fold_1_q;
-  logic signed [FIX_BASE_W-1:0] fix_base_1_q;
-  logic signed [  SQUARE_W-1:0] phi_square_1_q;
-  logic signed [ EPS_SUM_W-1:0] eps_sum_1_q;
-  logic        [  EPS_SQ_W-1:0] eps_sq_sum_1_q;
-  logic        [   PWR64_W-1:0] pwr64_1_q;
-  logic        [  PWR256_W-1:0] pwr256_1_q;
-  logic        [ SAT_SUM_W-1:0] sat_sum_1_q;
-  logic        [FLAG_SUM_W-1:0] flag_sum_1_q;
-  logic        [     ACQ_W-1:0] acq_windows_1_q;
-  logic        [  PWR256_W-1:0] plateau_limit_1_q;
-  logic signed [       VAR_W:0] var_room_1_q;
-  carried_t                     carried;
-  carried_t                     state_1_q;
-  logic        [FLAG_SUM_W-1:0] flag_sum_new;
-  logic        [ SAT_SUM_W-1:0] sat_sum_new;
-  logic        [     ACQ_W-1:0] acq_windows_new;
-  logic signed [       VAR_W:0] var_room;
+  // The reference is the window H earlier, with H = min(horizon, 4). When H
+  // is zero the rule is never armed and the reference is not used.
+  assign history_index = (thresholds.plateau_horizon >= HORIZON_W'(PWR_HIST_DEPTH)) ? HISTORY_LAST
+                       : HISTORY_INDEX_W'(thresholds.plateau_horizon - 1'b1);
+  assign plateau_reference = state.pwr_hist[history_index];
+  assign plateau_reference_shifted = plateau_reference >> thresholds.plateau_shift;
+  assign age_new = (state.age == AGE_MAX) ? AGE_MAX : state.age + 1'b1;
+
+  logic                           window_short_1_q;
+  logic                           window_long_1_q;
+  logic                           power_statistic_1_q;
+  logic                           plateau_armed_1_q;
+  logic                           auto_mode_1_q;
+  logic                           seed_allowed_1_q;
+  logic                           fold_1_q;
+  logic signed [  FIX_BASE_W-1:0] fix_base_1_q;
+  logic signed [    SQUARE_W-1:0] phi_square_1_q;
+  logic signed [   EPS_SUM_W-1:0] eps_sum_1_q;
+  logic        [    EPS_SQ_W-1:0] eps_sq_sum_1_q;
+  logic        [     PWR64_W-1:0] pwr64_1_q;
+  logic        [WINDOW_PWR_W-1:0] pwr256_1_q;
+  logic        [   SAT_SUM_W-1:0] sat_sum_1_q;
+  logic        [  FLAG_SUM_W-1:0] flag_sum_1_q;
+  logic        [       ACQ_W-1:0] acq_windows_1_q;
+  logic        [ AGE_FIELD_W-1:0] age_1_q;
+  logic        [WINDOW_PWR_W-1:0] plateau_limit_1_q;
+  logic signed [         VAR_W:0] var_room_1_q;
+  carried_t                       carried;
+  carried_t                       state_1_q;
+  logic        [  FLAG_SUM_W-1:0] flag_sum_new;
+  logic        [   SAT_SUM_W-1:0] sat_sum_new;
+  logic        [       ACQ_W-1:0] acq_windows_new;
+  logic signed [         VAR_W:0] var_room;
 
   assign sat_sum_new = sat_sum_wide[SAT_SUM_W] ? SAT_SUM_MAX : sat_sum_wide[SAT_SUM_W-1:0];
   assign acq_windows_new = (state.acq_windows == ACQ_MAX) ? ACQ_MAX : state.acq_windows + 1'b1;
@@ -158,30 +174,33 @@ module sal_lock_detector
     carried.tracking    = state.tracking;
     carried.win_count   = state.win_count;
     carried.var_sum     = state.var_sum;
-    carried.prev_pwr256 = state.prev_pwr256;
+    carried.pwr_hist    = state.pwr_hist;
     carried.lock_run    = state.lock_run;
     carried.bad_run     = state.bad_run;
     carried.acq_windows = state.acq_windows;
   end
 
   always_ff @(posedge clk) begin
-    window_short_1_q  <= &state.win_count[SHORT_WINDOW_W-1:0];
-    window_long_1_q   <= &state.win_count;
-    pi_mode_1_q       <= pi_mode;
-    seed_allowed_1_q  <= auto_mode && !pi_mode;
-    fold_1_q          <= fold_positive || fold_negative;
-    fix_base_1_q      <= fix_base;
-    phi_square_1_q    <= phi_signed * phi_signed;
-    eps_sum_1_q       <= eps_sum_new;
-    eps_sq_sum_1_q    <= state.eps_sq_sum;
-    pwr64_1_q         <= state.pwr64 + PWR64_W'(error_power);
-    pwr256_1_q        <= state.pwr256 + PWR256_W'(error_power);
-    sat_sum_1_q       <= sat_sum_new;
-    flag_sum_1_q      <= flag_sum_new;
-    acq_windows_1_q   <= acq_windows_new;
-    plateau_limit_1_q <= state.prev_pwr256 - prev_pwr256_shifted;
-    var_room_1_q      <= var_room;
-    state_1_q         <= carried;
+    window_short_1_q    <= &state.win_count[SHORT_WINDOW_W-1:0];
+    window_long_1_q     <= &state.win_count;
+    power_statistic_1_q <= power_statistic;
+    plateau_armed_1_q   <= plateau_armed;
+    auto_mode_1_q       <= loop_mode == LOOP_AUTO;
+    seed_allowed_1_q    <= loop_mode == LOOP_AUTO_GAIN1;
+    fold_1_q            <= fold_positive || fold_negative;
+    fix_base_1_q        <= fix_base;
+    phi_square_1_q      <= phi_signed * phi_signed;
+    eps_sum_1_q         <= eps_sum_new;
+    eps_sq_sum_1_q      <= state.eps_sq_sum;
+    pwr64_1_q           <= state.pwr64 + PWR64_W'(error_power);
+    pwr256_1_q          <= state.pwr256 + WINDOW_PWR_W'(error_power);
+    sat_sum_1_q         <= sat_sum_new;
+    flag_sum_1_q        <= flag_sum_new;
+    acq_windows_1_q     <= acq_windows_new;
+    age_1_q             <= age_new;
+    plateau_limit_1_q   <= plateau_reference - plateau_reference_shifted;
+    var_room_1_q        <= var_room;
+    state_1_q           <= carried;
   end
 
   // ==========================================================================
@@ -212,32 +231,35 @@ module sal_lock_detector
   assign unlock_margin = eps_sq_sum_term + square_term + fix_term
                          - (MARGIN_W'(var_room_1_q) <<< VARIANCE_SHIFT);
 
-  logic                         window_short_2_q;
-  logic                         window_long_2_q;
-  logic                         pi_mode_2_q;
-  logic                         seed_allowed_2_q;
-  logic signed [  SQUARE_W-1:0] mean_square_2_q;
-  logic        [  EPS_SQ_W-1:0] eps_sq_sum_2_q;
-  margin_t                      lock_margin_2_q;
-  margin_t                      unlock_margin_2_q;
-  logic                         var_room_negative_2_q;
-  logic                         good_power_2_q;
-  logic                         bad_power_2_q;
-  logic                         plateau_2_q;
-  logic                         sat_bad_2_q;
-  logic                         acq_timeout_2_q;
-  logic signed [ EPS_SUM_W-1:0] eps_sum_2_q;
-  logic        [   PWR64_W-1:0] pwr64_2_q;
-  logic        [  PWR256_W-1:0] pwr256_2_q;
-  logic        [ SAT_SUM_W-1:0] sat_sum_2_q;
-  logic        [FLAG_SUM_W-1:0] flag_sum_2_q;
-  logic        [     ACQ_W-1:0] acq_windows_2_q;
-  carried_t                     state_2_q;
+  logic                           window_short_2_q;
+  logic                           window_long_2_q;
+  logic                           power_statistic_2_q;
+  logic                           auto_mode_2_q;
+  logic                           seed_allowed_2_q;
+  logic signed [    SQUARE_W-1:0] mean_square_2_q;
+  logic        [    EPS_SQ_W-1:0] eps_sq_sum_2_q;
+  margin_t                        lock_margin_2_q;
+  margin_t                        unlock_margin_2_q;
+  logic                           var_room_negative_2_q;
+  logic                           good_power_2_q;
+  logic                           bad_power_2_q;
+  logic                           plateau_2_q;
+  logic                           sat_bad_2_q;
+  logic                           acq_timeout_2_q;
+  logic signed [   EPS_SUM_W-1:0] eps_sum_2_q;
+  logic        [     PWR64_W-1:0] pwr64_2_q;
+  logic        [WINDOW_PWR_W-1:0] pwr256_2_q;
+  logic        [   SAT_SUM_W-1:0] sat_sum_2_q;
+  logic        [  FLAG_SUM_W-1:0] flag_sum_2_q;
+  logic        [       ACQ_W-1:0] acq_windows_2_q;
+  logic        [ AGE_FIELD_W-1:0] age_2_q;
+  carried_t                       state_2_q;
 
   always_ff @(posedge clk) begin
     window_short_2_q      <= window_short_1_q;
     window_long_2_q       <= window_long_1_q;
-    pi_mode_2_q           <= pi_mode_1_q;
+    power_statistic_2_q   <= power_statistic_1_q;
+    auto_mode_2_q         <= auto_mode_1_q;
     seed_allowed_2_q      <= seed_allowed_1_q;
     mean_square_2_q       <= mean * mean;
     eps_sq_sum_2_q        <= eps_sq_sum_wide[EPS_SQ_W-1:0];
@@ -246,7 +268,7 @@ module sal_lock_detector
     var_room_negative_2_q <= var_room_1_q[VAR_W];
     good_power_2_q        <= pwr64_1_q <= thresholds.lock_pwr;
     bad_power_2_q         <= pwr256_1_q > thresholds.unlock_pwr;
-    plateau_2_q           <= pwr256_1_q >= plateau_limit_1_q;
+    plateau_2_q           <= plateau_armed_1_q && (pwr256_1_q >= plateau_limit_1_q);
     sat_bad_2_q           <= sat_sum_1_q > thresholds.sat_limit;
     acq_timeout_2_q       <= acq_windows_1_q >= thresholds.acq_timeout;
     eps_sum_2_q           <= eps_sum_1_q;
@@ -255,6 +277,7 @@ module sal_lock_detector
     sat_sum_2_q           <= sat_sum_1_q;
     flag_sum_2_q          <= flag_sum_1_q;
     acq_windows_2_q       <= acq_windows_1_q;
+    age_2_q               <= age_1_q;
     state_2_q             <= state_1_q;
   end
 
@@ -278,6 +301,7 @@ module sal_lock_detector
   logic    [RUN_W-1:0] lock_run;
   logic    [RUN_W-1:0] bad_run;
   logic                seed_integ;
+  logic                start_tracking;
 
   assign mean_term = MARGIN_W'(mean_square_2_q >>> SQUARE_SHIFT);
   assign variance_difference = (MARGIN_W'(eps_sq_sum_2_q) >>> VARIANCE_SHIFT) - mean_term;
@@ -287,8 +311,9 @@ module sal_lock_detector
   assign good_variance = lock_excess <= 0;
   assign bad_variance = variance_difference[MARGIN_W-1] ? var_room_negative_2_q : unlock_excess > 0;
 
-  assign good = pi_mode_2_q ? good_power_2_q : good_variance;
-  assign bad = state_2_q.locked ? (pi_mode_2_q ? bad_power_2_q : bad_variance) : plateau_2_q;
+  assign good = power_statistic_2_q ? good_power_2_q : good_variance;
+  assign bad = state_2_q.locked ? (power_statistic_2_q ? bad_power_2_q : bad_variance)
+                                : plateau_2_q;
 
   // Run counters, saturating at two
   logic [RUN_W-1:0] lock_run_step;
@@ -314,6 +339,7 @@ module sal_lock_detector
   // A declaration wins over a lock on the same symbol
   assign clear_runs = declare || lock_now;
   assign seed_integ = !declare && lock_now && seed_allowed_2_q;
+  assign start_tracking = !declare && lock_now && (auto_mode_2_q || seed_allowed_2_q);
   assign lock_run_final = clear_runs ? '0 : lock_run;
   assign bad_run_final = clear_runs ? '0 : bad_run;
   assign acq_windows = clear_runs ? '0
@@ -326,6 +352,11 @@ module sal_lock_detector
   // ==========================================================================
   // Next state
   // ==========================================================================
+  history_t history;
+
+  assign history = window_long_2_q ? {state_2_q.pwr_hist[PWR_HIST_DEPTH-2:0], pwr256_2_q}
+                                   : state_2_q.pwr_hist;
+
   always_comb begin
     next_state             = '0;
     next_state.theta       = loop_theta;
@@ -335,14 +366,15 @@ module sal_lock_detector
     next_state.pend_mu     = state_2_q.pend_mu;
     next_state.pend_leak   = state_2_q.pend_leak;
     next_state.locked      = !declare && (lock_now || state_2_q.locked);
-    next_state.tracking    = seed_integ || state_2_q.tracking;
+    next_state.tracking    = start_tracking || state_2_q.tracking;
     next_state.win_count   = state_2_q.win_count + 1'b1;
     next_state.eps_sum     = window_short_2_q ? '0 : eps_sum_2_q;
     next_state.eps_sq_sum  = window_short_2_q ? '0 : eps_sq_sum_2_q;
     next_state.var_sum     = var_sum;
     next_state.pwr64       = window_short_2_q ? '0 : pwr64_2_q;
     next_state.pwr256      = window_long_2_q ? '0 : pwr256_2_q;
-    next_state.prev_pwr256 = window_long_2_q ? pwr256_2_q : state_2_q.prev_pwr256;
+    next_state.pwr_hist    = history;
+    next_state.age         = age_2_q;
     next_state.sat_sum     = window_long_2_q ? '0 : sat_sum_2_q;
     next_state.flag_sum    = window_long_2_q ? '0 : flag_sum_2_q;
     next_state.lock_run    = lock_run_final;
@@ -355,6 +387,8 @@ module sal_lock_detector
   assign window_flags = window_long_2_q ? flag_sum_2_q : '0;
 
   logic thresholds_unused;
-  assign thresholds_unused = ^{thresholds.agc_target, thresholds.block_timeout};
+  assign thresholds_unused = ^{thresholds.agc_target, thresholds.block_timeout,
+                               thresholds.agc_fast_len, thresholds.agc_fast_shift,
+                               thresholds.eq_hold, thresholds.plateau_arm};
 
 endmodule

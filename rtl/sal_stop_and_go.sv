@@ -5,7 +5,7 @@
 module sal_stop_and_go
   import sal_pkg::*;
 #(
-    parameter int unsigned POWER_W = 22
+    parameter int unsigned POWER_W = ERR_POWER_W
 ) (
     input  logic                clk,
     // Cycle 0
@@ -13,10 +13,13 @@ module sal_stop_and_go
     input  cplx_t               phasor,
     input  cplx_t               decision,
     input  cplx_t               beta,
+    input  logic                hold,
     // Cycle 3, registered: gated error and flags {q, i}
     output cplx_t               gated_error,
     output logic  [        1:0] flags,
-    // Cycle 5, registered: (e.i^2 + e.q^2) >> 10
+    // Cycle 5: power shift of the constellation
+    input  logic  [        3:0] power_shift,
+    // Cycle 6, registered: min((e.i^2 + e.q^2) >> power_shift, 2^POWER_W - 1)
     output logic  [POWER_W-1:0] error_power
 );
 
@@ -29,19 +32,19 @@ module sal_stop_and_go
   localparam int unsigned ROTATED_W = SUM_W - ROTATE_SHIFT;
   localparam int unsigned ERROR_FULL_W = ROTATED_W + 1;
   localparam int unsigned SQUARE_W = 2 * ERR_W;
-  localparam int unsigned POWER_SHIFT = 10;
 
   localparam logic signed [SUM_W-1:0] ROUND_BIAS = SUM_W'(1) <<< (ROTATE_SHIFT - 1);
   localparam logic signed [ERR_W-1:0] ERROR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERROR_MIN = {1'b1, {(ERR_W - 1) {1'b0}}};
+  localparam logic [POWER_W-1:0] POWER_MAX = '1;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ROTATED_W-1:0] rotated_t;
   typedef logic signed [ERROR_FULL_W-1:0] error_full_t;
 
-  if (POWER_W != SQUARE_W - POWER_SHIFT) begin : g_width_check
-    $error("sal_stop_and_go: POWER_W %0d must be %0d", POWER_W, SQUARE_W - POWER_SHIFT);
+  if (POWER_W >= SQUARE_W) begin : g_width_check
+    $error("sal_stop_and_go: POWER_W %0d must be below %0d", POWER_W, SQUARE_W);
   end
 
   function automatic rotated_t round_rotated(input sum_t value);
@@ -68,6 +71,7 @@ module sal_stop_and_go
   product_t beta_cos_q;
   product_t beta_sin_q;
   logic     beta_signs_equal_q;
+  logic     hold_1_q;
   cplx_t    z_1_q;
 
   always_ff @(posedge clk) begin
@@ -78,6 +82,7 @@ module sal_stop_and_go
     beta_cos_q         <= beta.i * phasor.i;
     beta_sin_q         <= beta.i * phasor.q;
     beta_signs_equal_q <= beta.i[Z_W-1] == beta.q[Z_W-1];
+    hold_1_q           <= hold;
     z_1_q              <= z;
   end
 
@@ -95,6 +100,7 @@ module sal_stop_and_go
   rotated_t decision_rotated_q_q;
   rotated_t beta_rotated_i_q;
   rotated_t beta_rotated_q_q;
+  logic     hold_2_q;
   cplx_t    z_2_q;
 
   assign decision_rotated_i = round_rotated(SUM_W'(decision_cos_i_q) - SUM_W'(decision_sin_q_q));
@@ -108,6 +114,7 @@ module sal_stop_and_go
     decision_rotated_q_q <= decision_rotated_q;
     beta_rotated_i_q     <= beta_signs_equal_q ? beta_difference : beta_sum;
     beta_rotated_q_q     <= beta_signs_equal_q ? beta_sum : beta_negated_difference;
+    hold_2_q             <= hold_1_q;
     z_2_q                <= z_1_q;
   end
 
@@ -128,8 +135,9 @@ module sal_stop_and_go
   assign sato_error_i = ERROR_FULL_W'(z_2_q.i) - ERROR_FULL_W'(beta_rotated_i_q);
   assign sato_error_q = ERROR_FULL_W'(z_2_q.q) - ERROR_FULL_W'(beta_rotated_q_q);
 
-  assign flag_i = decision_error_i[ERROR_FULL_W-1] == sato_error_i[ERROR_FULL_W-1];
-  assign flag_q = decision_error_q[ERROR_FULL_W-1] == sato_error_q[ERROR_FULL_W-1];
+  // The equalizer hold clears both flags, and with them the gated error
+  assign flag_i = !hold_2_q && (decision_error_i[ERROR_FULL_W-1] == sato_error_i[ERROR_FULL_W-1]);
+  assign flag_q = !hold_2_q && (decision_error_q[ERROR_FULL_W-1] == sato_error_q[ERROR_FULL_W-1]);
   assign error.i = saturate_error(decision_error_i);
   assign error.q = saturate_error(decision_error_q);
 
@@ -141,25 +149,27 @@ module sal_stop_and_go
   end
 
   // ==========================================================================
-  // Cycles 3 and 4: decision error power
+  // Cycles 3 to 5: decision error power
   // ==========================================================================
   // Each square is at most 2^30, so the sum fits the square width
   logic [SQUARE_W-1:0] square_i_q;
   logic [SQUARE_W-1:0] square_q_q;
-  logic [SQUARE_W-1:0] power_sum;
+  logic [SQUARE_W-1:0] power_sum_q;
+  logic [SQUARE_W-1:0] power_shifted;
 
   always_ff @(posedge clk) begin
     square_i_q <= SQUARE_W'(error_q.i * error_q.i);
     square_q_q <= SQUARE_W'(error_q.q * error_q.q);
   end
 
-  assign power_sum = square_i_q + square_q_q;
-
   always_ff @(posedge clk) begin
-    error_power <= power_sum[SQUARE_W-1:POWER_SHIFT];
+    power_sum_q <= square_i_q + square_q_q;
   end
 
-  logic power_unused;
-  assign power_unused = ^power_sum[POWER_SHIFT-1:0];
+  assign power_shifted = power_sum_q >> power_shift;
+
+  always_ff @(posedge clk) begin
+    error_power <= (|power_shifted[SQUARE_W-1:POWER_W]) ? POWER_MAX : power_shifted[POWER_W-1:0];
+  end
 
 endmodule

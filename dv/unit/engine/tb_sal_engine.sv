@@ -187,7 +187,8 @@ module tb_sal_engine;
   // the reset values, 4 is random, 5 puts every threshold at zero so that
   // constant inputs meet the comparisons at equality, 6 leaves the plateau
   // rule as the only way to declare and keeps a channel with eps noise from
-  // locking
+  // locking. The equalizer hold stays short where the rules must act within
+  // a phase of about a thousand symbols per channel.
   function automatic global_cfg_t random_thresholds(input int kind);
     global_cfg_t value;
     value = glb;
@@ -202,6 +203,9 @@ module tb_sal_engine;
         value.plateau_shift = 4'($urandom_range(15));
         value.sat_limit = '1;
         value.acq_timeout = 8'($urandom_range(255, 8));
+        value.eq_hold = AID_COUNT_W'($urandom_range(300));
+        value.plateau_arm = AID_COUNT_W'($urandom_range(1023));
+        value.plateau_horizon = 3'($urandom());
       end
       1, 2: begin
         value.lock_var = 24'($urandom());
@@ -211,6 +215,9 @@ module tb_sal_engine;
         value.plateau_shift = 4'($urandom_range(15));
         value.sat_limit = 16'($urandom_range(199));
         value.acq_timeout = 8'($urandom_range(3));
+        value.eq_hold = chance(50) ? '0 : AID_COUNT_W'($urandom_range(40));
+        value.plateau_arm = chance(50) ? '0 : AID_COUNT_W'($urandom_range(600));
+        value.plateau_horizon = 3'($urandom_range(7, 1));
       end
       6: begin
         value.lock_var = '0;
@@ -220,6 +227,9 @@ module tb_sal_engine;
         value.plateau_shift = 4'($urandom_range(15));
         value.sat_limit = '1;
         value.acq_timeout = '1;
+        value.eq_hold = '0;
+        value.plateau_arm = '0;
+        value.plateau_horizon = 3'd1;
       end
       5: begin
         value.lock_var = '0;
@@ -229,15 +239,12 @@ module tb_sal_engine;
         value.plateau_shift = '0;
         value.sat_limit = '0;
         value.acq_timeout = '0;
+        value.eq_hold = '0;
+        value.plateau_arm = '0;
+        value.plateau_horizon = 3'd1;
       end
       3: begin
-        value.lock_var = 24'd2048;
-        value.unlock_var = 26'd32768;
-        value.lock_pwr = 28'd65536;
-        value.unlock_pwr = 30'd1048576;
-        value.plateau_shift = 4'd4;
-        value.sat_limit = 16'd64;
-        value.acq_timeout = 8'd32;
+        value = model_reset_global();
       end
       default: begin
         value.lock_var = 24'($urandom());
@@ -247,6 +254,9 @@ module tb_sal_engine;
         value.plateau_shift = 4'($urandom());
         value.sat_limit = 16'($urandom());
         value.acq_timeout = 8'($urandom());
+        value.eq_hold = AID_COUNT_W'($urandom());
+        value.plateau_arm = AID_COUNT_W'($urandom());
+        value.plateau_horizon = 3'($urandom());
       end
     endcase
     return value;
@@ -267,15 +277,11 @@ module tb_sal_engine;
     end
     value.leak = chance(75) ? 4'd0 : 4'($urandom_range(15, 1));
     value.ref_tap = TAP_IDX_W'($urandom_range(NUM_TAPS - 1));
-    case ($urandom_range(
-        3
-    ))
-      0: value.loop_mode = LOOP_ACQ;
-      1: value.loop_mode = LOOP_TRK;
-      default: value.loop_mode = LOOP_AUTO;
-    endcase
+    value.loop_mode = loop_mode_e'($urandom_range(3));
     value.loop_kp = 4'($urandom_range(15));
     value.loop_ki = 5'($urandom_range(31));
+    value.acq_kp = 4'($urandom_range(15));
+    value.acq_ki = 5'($urandom_range(31));
     value.auto_reacq = 1'($urandom_range(1));
     return value;
   endfunction
@@ -397,10 +403,11 @@ module tb_sal_engine;
   // ==========================================================================
   // Pick, prefetch and initialization
   // ==========================================================================
-  function automatic chan_state_t initial_state();
+  function automatic chan_state_t initial_state(input loop_mode_e mode);
     chan_state_t value;
     value = '0;
-    value.prev_pwr256 = '1;
+    value.pwr_hist = '1;
+    value.tracking = mode == LOOP_TRK;
     return value;
   endfunction
 
@@ -437,12 +444,24 @@ module tb_sal_engine;
     end else begin
       commit   = chance(2);
       cfg_next = commit ? random_cfg() : active_cfg[channel];
+      // Most commits keep the mode and constellation, so that windows complete
+      if (commit && chance(96)) begin
+        cfg_next.loop_mode = active_cfg[channel].loop_mode;
+        cfg_next.qam       = active_cfg[channel].qam;
+      end
     end
     if ($urandom_range(999) < init_permille) begin
       init_due[channel]   = INIT_FULL;
       generation[channel] = generation[channel] + 1'b1;
     end else if ($urandom_range(999) < init_permille && init_due[channel] == INIT_NONE) begin
       init_due[channel] = INIT_REACQ;
+    end
+    // A committed change of loop mode or constellation reacquires
+    if (commit && init_due[channel] == INIT_NONE
+        && (cfg_next.loop_mode != active_cfg[channel].loop_mode
+            || cfg_next.qam != active_cfg[channel].qam)) begin
+      init_due[channel] = INIT_REACQ;
+      hits["mode change reacquire"]++;
     end
     if (chance(1) && !grid_phase) begin
       restyle(channel);
@@ -458,7 +477,8 @@ module tb_sal_engine;
     record.header.ctl.init = init_due[channel];
     record.header.ctl.commit = commit;
     record.header.ctl.cfg = cfg_next;
-    record.header.state = (init_due[channel] == INIT_NONE) ? state_array[channel] : initial_state();
+    record.header.state = (init_due[channel] == INIT_NONE) ? state_array[channel] :
+        initial_state(cfg_next.loop_mode);
     record.header.fresh = source_pair(channel, cfg_next.qam);
 
     // Expected symbol
@@ -492,37 +512,63 @@ module tb_sal_engine;
     note_cover(record);
   endtask
 
+  // The plateau rule's horizon and arming, as the algorithm states them
+  function automatic int horizon();
+    return (glb.plateau_horizon > 3'(PWR_HIST_DEPTH)) ? PWR_HIST_DEPTH : int'(glb.plateau_horizon);
+  endfunction
+
+  function automatic bit plateau_armed(input logic [7:0] acq_windows);
+    int window;
+    window = int'(acq_windows);
+    return horizon() > 0 && window >= horizon()
+        && (window - horizon()) * 256 >= int'(glb.eq_hold) + int'(glb.plateau_arm);
+  endfunction
+
   // A declaration that only the equality case of the plateau rule produces:
   // the window is bad at equality, the run of bad windows reaches two, and
   // neither the saturation limit nor the timeout declares
   // verilator lint_off UNUSEDSIGNAL
   function automatic void note_plateau(input sal_eng_result_t result, input chan_state_t prior);
-    longint prev;
+    longint reference;
     longint limit;
     longint saturation;
+    bit     armed;
+    bit     quiet;
     if (!result.window_end) begin
       return;
     end
     hits["grid window"]++;
     if (result.window_pwr == 0) hits["grid zero window"]++;
-    prev = longint'(prior.prev_pwr256);
-    limit = prev - (prev >> glb.plateau_shift);
+    reference = longint'(prior.pwr_hist[horizon()-1]);
+    limit = reference - (reference >> glb.plateau_shift);
     saturation = longint'(prior.sat_sum) + longint'(result.sat_count);
-    if (result.declare && !prior.locked && prior.bad_run == 2'd1
-        && longint'(result.window_pwr) == limit && saturation <= longint'(glb.sat_limit)
-        && longint'(prior.acq_windows) + 1 < longint'(glb.acq_timeout)) begin
+    armed = plateau_armed(prior.acq_windows);
+    quiet = saturation <= longint'(glb.sat_limit)
+        && longint'(prior.acq_windows) + 1 < longint'(glb.acq_timeout);
+    if (result.declare && !prior.locked && prior.bad_run == 2'd1 && armed
+        && longint'(result.window_pwr) == limit && quiet) begin
       hits["plateau equality"]++;
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic void note_cover(input slot_record record);
-    sal_eng_result_t result;
-    string           name;
+    sal_eng_result_t             result;
+    logic            [AGE_W-1:0] age;
+    loop_mode_e                  mode;
+    string                       name;
+    bit                          unlocked;
+    bit                          armed;
+    bit                          lock_edge;
     result = record.result;
-    name   = $sformatf("qam %0d", record.header.ctl.cfg.qam);
+    age = record.header.state.age;
+    mode = record.header.ctl.cfg.loop_mode;
+    unlocked = !record.header.state.locked;
+    armed = plateau_armed(record.header.state.acq_windows);
+    lock_edge = result.state.locked && unlocked;
+    name = $sformatf("qam %0d", record.header.ctl.cfg.qam);
     hits[name]++;
-    name = $sformatf("mode %s", record.header.ctl.cfg.loop_mode.name());
+    name = $sformatf("mode %s", mode.name());
     hits[name]++;
     if (result.flags == 2'b00) hits["both flags clear"]++;
     if (result.sat_count != 0) hits["tap saturation"]++;
@@ -536,6 +582,14 @@ module tb_sal_engine;
     if (result.symbol.lock) hits["locked"]++;
     if (result.state.tracking && !record.header.state.tracking) hits["auto tracking"]++;
     if (record.header.ctl.commit) hits["commit"]++;
+    if (age < glb.eq_hold) hits["equalizer hold"]++;
+    if (glb.eq_hold != 0 && age == glb.eq_hold) hits["hold release"]++;
+    if (age == '1) hits["age saturated"]++;
+    if (result.window_end && unlocked && armed) hits["plateau armed"]++;
+    if (result.window_end && unlocked && !armed) hits["plateau disarmed"]++;
+    if (lock_edge && mode == LOOP_AUTO) hits["auto lock"]++;
+    if (lock_edge && mode == LOOP_AUTO_GAIN1) hits["gain-one lock seed"]++;
+    if (lock_edge && mode == LOOP_TRK) hits["tracking lock"]++;
   endfunction
 
   // ==========================================================================
@@ -597,8 +651,11 @@ module tb_sal_engine;
     compare(record, "state.var_sum", 64'(expected.state.var_sum), 64'(retire.state.var_sum));
     compare(record, "state.pwr64", 64'(expected.state.pwr64), 64'(retire.state.pwr64));
     compare(record, "state.pwr256", 64'(expected.state.pwr256), 64'(retire.state.pwr256));
-    compare(record, "state.prev_pwr256", 64'(expected.state.prev_pwr256),
-            64'(retire.state.prev_pwr256));
+    for (int k = 0; k < PWR_HIST_DEPTH; k++) begin
+      compare(record, $sformatf("state.pwr_hist[%0d]", k), 64'(expected.state.pwr_hist[k]),
+              64'(retire.state.pwr_hist[k]));
+    end
+    compare(record, "state.age", 64'(expected.state.age), 64'(retire.state.age));
     compare(record, "state.sat_sum", 64'(expected.state.sat_sum), 64'(retire.state.sat_sum));
     compare(record, "state.flag_sum", 64'(expected.state.flag_sum), 64'(retire.state.flag_sum));
     compare(record, "state.lock_run", 64'(expected.state.lock_run), 64'(retire.state.lock_run));
@@ -802,18 +859,9 @@ module tb_sal_engine;
       in_flight[c] = 1'b0;
       picked_before[c] = 1'b0;
       symbol_index[c] = 0;
-      state_array[c] = chan_state_t'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
+      for (int k = 0; k < $bits(chan_state_t) / 32 + 1; k++) begin
+        state_array[c] = (state_array[c] << 32) | chan_state_t'($urandom());
+      end
       phase_angle[c] = real'($urandom_range(6283)) / 1000.0;
       restyle(chan_t'(c));
       for (int r = 0; r < NUM_ROWS; r++) begin
@@ -857,7 +905,7 @@ module tb_sal_engine;
           grid_cfg[c].mu_trk = 5'($urandom_range(31, 20));
           grid_cfg[c].leak = '0;
           grid_cfg[c].ref_tap = TAP_IDX_W'($urandom_range(1));
-          grid_cfg[c].loop_mode = chance(50) ? LOOP_ACQ : LOOP_AUTO;
+          grid_cfg[c].loop_mode = chance(50) ? LOOP_ACQ : LOOP_AUTO_GAIN1;
           grid_commit[c] = 1'b1;
           init_due[c] = INIT_FULL;
           generation[c] = generation[c] + 1'b1;
@@ -899,6 +947,14 @@ module tb_sal_engine;
         "mode LOOP_ACQ",
         "mode LOOP_TRK",
         "mode LOOP_AUTO",
+        "mode LOOP_AUTO_GAIN1",
+        "equalizer hold",
+        "hold release",
+        "plateau armed",
+        "plateau disarmed",
+        "auto lock",
+        "gain-one lock seed",
+        "mode change reacquire",
         "both flags clear",
         "tap saturation",
         "theta wrap up",
