@@ -5,14 +5,15 @@
 """Floating-point model of the Salerno-DEMOD per-channel algorithm.
 
 Usage:
-    sal_float_model.py --stim DIR [--channel N] [register overrides]
+    sal_float_model.py --stim DIR [--channel N] [--set FIELD=VALUE ...]
 
 Every step of the bit-exact algorithm is kept with its structure, gains and
 register fields, but computed on real numbers. Values stay in the integer
 units of the algorithm (AGC output, equalizer output, 16-bit binary angles
 for the detector), so the lock detector compares its statistics with the
-same threshold numbers as the registers. Rounding is dropped; clamps that
-change behaviour (AGC output, tap range, error and output width) are kept.
+same threshold numbers as the registers. Rounding is dropped, and the clamps
+that change behaviour (AGC output, tap range, error and output width) are
+kept.
 
 The model reads chNN_samples.hex and chNN_symbols.txt as written by
 sal_stimulus.py, runs one channel, and reports the lock symbol, the
@@ -31,21 +32,25 @@ import numpy as np
 # ============================================================================
 # Constants
 # ============================================================================
-TWO_PI       = 2.0 * math.pi
-ANGLE16      = 65536.0
-NUM_TAPS     = 48
-TAP_UNITY    = 65536.0
-TAP_LIMIT    = 131072.0 / TAP_UNITY
-Z_SCALE      = TAP_UNITY / 4096.0
-T2_MAX       = 2047.0
-Z_MAX        = 32767.0
-ERR_MAX      = 32767.0
-AGC_UNITY    = 16384.0
-PWR256_RESET = float(2 ** 30 - 1)
+TWO_PI         = 2.0 * math.pi
+ANGLE16        = 65536.0
+NUM_TAPS       = 48
+TAP_UNITY      = 65536.0
+TAP_LIMIT      = 131072.0 / TAP_UNITY
+Z_SCALE        = TAP_UNITY / 4096.0
+T2_MAX         = 2047.0
+Z_MAX          = 32767.0
+ERR_MAX        = 32767.0
+AGC_UNITY      = 16384.0
+PWR256_RESET   = float(2 ** 30 - 1)
+PWR_HIST_DEPTH = 4
+AGE_MAX        = 4095
+AGC_COUNT_MAX  = 4095
 
-LOOP_ACQ  = 0
-LOOP_TRK  = 1
-LOOP_AUTO = 2
+LOOP_ACQ        = 0
+LOOP_TRK        = 1
+LOOP_AUTO       = 2
+LOOP_AUTO_GAIN1 = 3
 
 # code: (levels per axis, grid unit, beta, first missing level, fold level)
 CONSTELLATIONS = {
@@ -63,62 +68,41 @@ QAM_CODE = {16: 0, 32: 1, 64: 2, 128: 3, 256: 4}
 # ============================================================================
 @dataclasses.dataclass
 class Config:
-    qam:           int = 1
-    loop_mode:     int = LOOP_AUTO
-    auto_reacq:    int = 1
-    mu_acq:        int = 14
-    mu_trk:        int = 16
-    leak:          int = 0
-    ref_tap:       int = 6
-    loop_kp:       int = 2
-    loop_ki:       int = 8
-    agc_shift:     int = 14
-    tr_kp:         int = 8
-    tr_ki:         int = 16
-    agc_target:    float = 320000.0
-    lock_var:      float = 2048.0
-    unlock_var:    float = 32768.0
-    lock_pwr:      float = 65536.0
-    unlock_pwr:    float = 1048576.0
-    plateau_shift: int = 4
-    sat_limit:     int = 64
-    acq_timeout:   int = 32
-    # study options; the defaults keep the documented behaviour
-    agc_fast_len:   int = 0      # raw samples after init that use agc_fast_shift
-    agc_fast_shift: int = 10
-    agc_preset:     int = 0      # raw samples whose mean power presets the gain (power of two)
-    eq_hold:        int = 0      # symbols after full init with no tap update
-    plateau_arm:    float = 0.0  # plateau rule armed once pwr256 <= this (0: always)
-    pull_var:       float = 0.0  # AUTO: switch to PI (not locked) when var64 <= this twice
-    pull_windows:   int = 0      # AUTO: switch to PI at the end of this 64-window (0: off)
-    acq_shift:      int = 0      # AUTO: gain-one loop step is E >>> acq_shift
-    acq_kp:         int = -1     # PI gains while tracking but not locked (-1: loop_kp/ki)
-    acq_ki:         int = -1
-    mu_pull:        int = -1     # tap step while tracking but not locked (-1: mu_acq)
-    auto_pi:        int = 0      # AUTO: PI loop (acq_kp/acq_ki) from initialization until lock
-
-    @classmethod
-    def from_registers(cls, cfg0=0x01210000, cfg1=0x0600100E, cfg2=0x00000802,
-                       front=0x0010080E, agc_target=320000, lock_var=2048,
-                       unlock_var=32768, lock_pwr=65536, unlock_pwr=1048576,
-                       lock_misc=0x2004, sat_limit=64):
-        return cls(qam=(cfg0 >> 16) & 7, loop_mode=(cfg0 >> 20) & 3,
-                   auto_reacq=(cfg0 >> 24) & 1,
-                   mu_acq=cfg1 & 31, mu_trk=(cfg1 >> 8) & 31,
-                   leak=(cfg1 >> 16) & 15, ref_tap=(cfg1 >> 24) & 63,
-                   loop_kp=cfg2 & 15, loop_ki=(cfg2 >> 8) & 31,
-                   agc_shift=front & 31, tr_kp=(front >> 8) & 31,
-                   tr_ki=(front >> 16) & 31,
-                   agc_target=float(agc_target), lock_var=float(lock_var),
-                   unlock_var=float(unlock_var), lock_pwr=float(lock_pwr),
-                   unlock_pwr=float(unlock_pwr), plateau_shift=lock_misc & 15,
-                   sat_limit=sat_limit, acq_timeout=(lock_misc >> 8) & 255)
+    qam:             int   = 1
+    loop_mode:       int   = LOOP_AUTO
+    auto_reacq:      int   = 1
+    mu_acq:          int   = 15
+    mu_trk:          int   = 16
+    leak:            int   = 0
+    ref_tap:         int   = 7
+    loop_kp:         int   = 4
+    loop_ki:         int   = 10
+    acq_kp:          int   = 1
+    acq_ki:          int   = 7
+    agc_shift:       int   = 14
+    tr_kp:           int   = 8
+    tr_ki:           int   = 16
+    agc_target:      float = 320000.0
+    lock_var:        float = 10240.0
+    unlock_var:      float = 49152.0
+    lock_pwr:        float = 81920.0
+    unlock_pwr:      float = 524288.0
+    plateau_shift:   int   = 4
+    acq_timeout:     int   = 32
+    sat_limit:       int   = 64
+    agc_fast_len:    int   = 256
+    agc_fast_shift:  int   = 10
+    eq_hold:         int   = 256
+    plateau_arm:     int   = 4095
+    plateau_horizon: int   = 4
 
     def registers(self):
         return {
             "CFG0":       (self.qam << 16) | (self.loop_mode << 20) | (self.auto_reacq << 24),
-            "CFG1":       self.mu_acq | (self.mu_trk << 8) | (self.leak << 16) | (self.ref_tap << 24),
-            "CFG2":       self.loop_kp | (self.loop_ki << 8),
+            "CFG1":       (self.mu_acq | (self.mu_trk << 8) | (self.leak << 16) |
+                           (self.ref_tap << 24)),
+            "CFG2":       (self.loop_kp | (self.loop_ki << 8) | (self.acq_kp << 16) |
+                           (self.acq_ki << 24)),
             "FRONT":      self.agc_shift | (self.tr_kp << 8) | (self.tr_ki << 16),
             "AGC_TARGET": int(self.agc_target),
             "LOCK_VAR":   int(self.lock_var),
@@ -127,6 +111,9 @@ class Config:
             "UNLOCK_PWR": int(self.unlock_pwr),
             "LOCK_MISC":  self.plateau_shift | (self.acq_timeout << 8),
             "SAT_LIMIT":  self.sat_limit,
+            "AGC_FAST":   self.agc_fast_len | (self.agc_fast_shift << 16),
+            "EQ_HOLD":    self.eq_hold,
+            "PLATEAU":    self.plateau_arm | (self.plateau_horizon << 16),
         }
 
 
@@ -140,6 +127,15 @@ def read_samples(path):
     sample_i = ((words & 0xFFFF) ^ 0x8000) - 0x8000
     sample_q = (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
     return sample_i.astype(float) + 1j * sample_q.astype(float)
+
+
+def read_constellation(path):
+    for line in pathlib.Path(path).read_text().split("\n"):
+        if line.startswith("# constellation "):
+            return int(line.split()[2])
+        if line and not line.startswith("#"):
+            break
+    return None
 
 
 def read_symbols(path):
@@ -156,11 +152,11 @@ def clip_complex(value, limit):
 # ============================================================================
 # Front end
 # ============================================================================
-def agc_step(x, gain, cfg):
+def agc_step(x, gain, shift, cfg):
     """Apply the gain, then move it towards the power target."""
     a = clip_complex(x * gain, T2_MAX)
     power = a.real * a.real + a.imag * a.imag
-    gain_next = gain + (cfg.agc_target - power) * 2.0 ** -cfg.agc_shift / AGC_UNITY
+    gain_next = gain + (cfg.agc_target - power) * 2.0 ** -shift / AGC_UNITY
     gain_next = min(max(gain_next, 1.0 / AGC_UNITY), (2 ** 18 - 1) / AGC_UNITY)
     return a, gain_next
 
@@ -198,11 +194,7 @@ def nco_step(frac, step_adj):
 def front_end(samples, cfg, trace=None):
     """Turn raw samples into T/2 samples; returns the T/2 array."""
     gain = 1.0
-    if cfg.agc_preset:
-        head = samples[:cfg.agc_preset]
-        p = float(np.mean(head.real ** 2 + head.imag ** 2))
-        gain = 2.0 ** round(math.log2(math.sqrt(cfg.agc_target / p)))
-    count = 0
+    agc_count = 0
     hist = [0j, 0j, 0j, 0j]
     frac = 0.0
     need = 1
@@ -213,10 +205,10 @@ def front_end(samples, cfg, trace=None):
     step_adj = 0.0
     out = []
 
-    fast_cfg = dataclasses.replace(cfg, agc_shift=cfg.agc_fast_shift)
     for x in samples.tolist():
-        a, gain = agc_step(x, gain, fast_cfg if count < cfg.agc_fast_len else cfg)
-        count += 1
+        shift = cfg.agc_fast_shift if agc_count < cfg.agc_fast_len else cfg.agc_shift
+        a, gain = agc_step(x, gain, shift, cfg)
+        agc_count = min(agc_count + 1, AGC_COUNT_MAX)
         hist = [a] + hist[:3]
         need -= 1
         while need == 0:
@@ -323,15 +315,26 @@ def arcsine_detector(zd, decision):
     return math.asin(max(min(u.imag / magnitude, 1.0), -1.0)) * ANGLE16 / TWO_PI
 
 
-def phase_loop(theta, integ, eps, pi_mode, cfg, acq_shift=0, kp=None, ki=None):
-    """Gain-one or PI phase loop; angles in radians."""
+def phase_loop(theta, integ, eps, pi_form, kp, ki):
+    """Gain-one or PI phase loop, angles in radians."""
     eps_rad = eps * TWO_PI / ANGLE16
-    if not pi_mode:
-        return theta + eps_rad * 2.0 ** -acq_shift, integ
-    kp = cfg.loop_kp if kp is None else kp
-    ki = cfg.loop_ki if ki is None else ki
-    integ = integ + eps_rad * 2.0 ** -ki
-    return theta + eps_rad * 2.0 ** -kp + integ, integ
+    if not pi_form:
+        return math.remainder(theta + eps_rad, TWO_PI), integ
+    integ = math.remainder(integ + eps_rad * 2.0 ** -ki, TWO_PI)
+    return math.remainder(theta + eps_rad * 2.0 ** -kp + integ, TWO_PI), integ
+
+
+def loop_form(cfg, tracking):
+    """PI form, gains and lock statistic for the symbol."""
+    if cfg.loop_mode == LOOP_TRK:
+        return True, cfg.loop_kp, cfg.loop_ki, True
+    if cfg.loop_mode == LOOP_AUTO:
+        if tracking:
+            return True, cfg.loop_kp, cfg.loop_ki, True
+        return True, cfg.acq_kp, cfg.acq_ki, True
+    if cfg.loop_mode == LOOP_AUTO_GAIN1 and tracking:
+        return True, cfg.loop_kp, cfg.loop_ki, False
+    return False, 0, 0, False
 
 
 # ============================================================================
@@ -339,30 +342,38 @@ def phase_loop(theta, integ, eps, pi_mode, cfg, acq_shift=0, kp=None, ki=None):
 # ============================================================================
 @dataclasses.dataclass
 class LockState:
-    locked:      bool = False
-    tracking:    bool = False
-    win_count:   int = 0
+    locked:      bool  = False
+    tracking:    bool  = False
+    win_count:   int   = 0
     eps_sum:     float = 0.0
     eps_sq_sum:  float = 0.0
     var_sum:     float = 0.0
     pwr64:       float = 0.0
     pwr256:      float = 0.0
-    prev_pwr256: float = PWR256_RESET
-    sat_sum:     int = 0
-    flag_sum:    int = 0
-    lock_run:    int = 0
-    bad_run:     int = 0
-    acq_windows: int = 0
+    pwr_hist:    list  = dataclasses.field(default_factory=lambda: [PWR256_RESET] * PWR_HIST_DEPTH)
+    age:         int   = 0
+    sat_sum:     int   = 0
+    flag_sum:    int   = 0
+    lock_run:    int   = 0
+    bad_run:     int   = 0
+    acq_windows: int   = 0
     seed:        float = 0.0
-    armed:       bool = False
-    pull_run:    int = 0
-    pull_now:    bool = False
-    windows64:   int = 0
 
 
-def lock_detector(st, eps, e, sat, flags, trk, cfg, report):
-    """Section 5 rules on real-valued statistics; returns (declare, lock_now)."""
-    q = (e.real * e.real + e.imag * e.imag) / 1024.0
+def plateau_armed(st, cfg):
+    horizon = min(cfg.plateau_horizon, PWR_HIST_DEPTH)
+    j = st.acq_windows
+    return (horizon > 0 and j >= horizon and
+            (j - horizon) * 256 >= cfg.eq_hold + cfg.plateau_arm), horizon
+
+
+# Decision-error power shift per constellation code, to 32-QAM grid units
+PWR_SHIFT = {0: 11, 1: 10, 2: 9, 3: 8, 4: 7}
+
+
+def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report):
+    """Window statistics and rules, returns (declare, lock_now)."""
+    q = min((e.real * e.real + e.imag * e.imag) / 2.0 ** PWR_SHIFT.get(cfg.qam, 11), 2.0 ** 21)
     st.eps_sum += eps
     st.eps_sq_sum += eps * eps / 256.0
     st.pwr64 += q
@@ -372,49 +383,51 @@ def lock_detector(st, eps, e, sat, flags, trk, cfg, report):
     declare = False
     lock_now = False
 
+    # 64-symbol window
     if st.win_count % 64 == 63:
         mean = st.eps_sum / 64.0
         var64 = max(st.eps_sq_sum / 64.0 - mean * mean / 256.0, 0.0)
         st.var_sum += var64
-        good = (st.pwr64 <= cfg.lock_pwr) if trk else (var64 <= cfg.lock_var)
+        good = (st.pwr64 <= cfg.lock_pwr) if pwr_stat else (var64 <= cfg.lock_var)
         if not st.locked:
             st.lock_run = min(st.lock_run + 1, 2) if good else 0
             lock_now = st.lock_run == 2
-        st.seed = mean * TWO_PI / ANGLE16
-        st.windows64 += 1
-        st.pull_now = False
-        if not trk and not st.locked:
-            if cfg.pull_var:
-                st.pull_run = min(st.pull_run + 1, 2) if var64 <= cfg.pull_var else 0
-                st.pull_now = st.pull_run == 2
-            if cfg.pull_windows and st.windows64 == cfg.pull_windows:
-                st.pull_now = True
-        report.setdefault("var64", []).append(var64)
-        report.setdefault("pwr64", []).append(st.pwr64)
+        st.seed = math.remainder(mean * TWO_PI / ANGLE16, TWO_PI)
+        report["var64"].append(var64)
+        report["pwr64"].append(st.pwr64)
         st.eps_sum = st.eps_sq_sum = st.pwr64 = 0.0
 
+    # 256-symbol window
     if st.win_count == 255:
         if st.locked:
-            bad = (st.pwr256 > cfg.unlock_pwr) if trk else (st.var_sum > cfg.unlock_var)
+            bad = (st.pwr256 > cfg.unlock_pwr) if pwr_stat else (st.var_sum > cfg.unlock_var)
+            report["armed"].append(False)
         else:
-            if not cfg.plateau_arm or st.pwr256 <= cfg.plateau_arm:
-                st.armed = True
-            bad = st.pwr256 >= st.prev_pwr256 - math.floor(st.prev_pwr256 / 2 ** cfg.plateau_shift)
-            bad = bad and st.armed
+            armed, horizon = plateau_armed(st, cfg)
+            bad = False
+            if armed:
+                ref = st.pwr_hist[horizon - 1]
+                bad = st.pwr256 >= ref - math.floor(ref / 2 ** cfg.plateau_shift)
+            report["armed"].append(armed)
             st.acq_windows = min(st.acq_windows + 1, 255)
         st.bad_run = min(st.bad_run + 1, 2) if bad else 0
         if st.bad_run == 2 or st.sat_sum > cfg.sat_limit:
             declare = True
+            report["causes"].append("sat" if st.sat_sum > cfg.sat_limit else
+                                    "unlock" if st.locked else "plateau")
         if not st.locked and st.acq_windows >= cfg.acq_timeout:
+            if not declare:
+                report["causes"].append("timeout")
             declare = True
-        report.setdefault("mer", []).append(st.pwr256)
-        report.setdefault("var_sum", []).append(st.var_sum)
-        report.setdefault("update_rate", []).append(st.flag_sum)
-        st.prev_pwr256 = st.pwr256
+        report["mer"].append(st.pwr256)
+        report["var_sum"].append(st.var_sum)
+        report["update_rate"].append(st.flag_sum)
+        st.pwr_hist = [st.pwr256] + st.pwr_hist[:PWR_HIST_DEPTH - 1]
         st.pwr256 = st.var_sum = 0.0
         st.sat_sum = st.flag_sum = 0
 
     st.win_count = (st.win_count + 1) % 256
+    st.age = min(st.age + 1, AGE_MAX)
 
     if declare:
         st.locked = False
@@ -428,13 +441,33 @@ def lock_detector(st, eps, e, sat, flags, trk, cfg, report):
 # ============================================================================
 # Channel
 # ============================================================================
-def run_channel(t2, cfg, inject=None):
-    """Run the engine over T/2 samples and return per-symbol traces.
+@dataclasses.dataclass
+class Force:
+    """A state deposited at the start of a symbol's slot.
 
-    inject maps a symbol index to a phase step in degrees added to theta
-    before that symbol; the key "after_lock" maps to (symbols, degrees),
-    counted from the first lock.
+    The taps are turned by taps_deg and rounded to the tap format, and
+    theta_deg is added to the phase accumulator. symbol counts from the
+    stream start, or from the first lock when after_lock is set.
     """
+    symbol:     int
+    taps_deg:   float = 72.0
+    theta_deg:  float = 0.0
+    after_lock: bool  = False
+
+
+def rotate_taps(taps, degrees):
+    turned = taps * complex(math.cos(math.radians(degrees)), math.sin(math.radians(degrees)))
+    return np.round(turned * TAP_UNITY) / TAP_UNITY
+
+
+def initial_state(cfg):
+    st = LockState()
+    st.tracking = cfg.loop_mode == LOOP_TRK
+    return st
+
+
+def run_channel(t2, cfg, force=None):
+    """Run the engine over T/2 samples and return per-symbol traces."""
     num_symbols = len(t2) // 2
     taps = initial_taps(cfg)
     delay = np.zeros(NUM_TAPS, dtype=complex)
@@ -443,44 +476,43 @@ def run_channel(t2, cfg, inject=None):
     pend_g = 0j
     pend_flags = 0
     pend_mu = cfg.mu_acq
-    st = LockState()
-    st.tracking = bool(cfg.auto_pi and cfg.loop_mode == LOOP_AUTO)
-    report = {}
+    st = initial_state(cfg)
+    report = {"var64": [], "pwr64": [], "mer": [], "var_sum": [], "update_rate": [],
+              "armed": [], "causes": []}
     hard = np.zeros((num_symbols, 2), dtype=np.int64)
     lock = np.zeros(num_symbols, dtype=bool)
     tracking = np.zeros(num_symbols, dtype=bool)
+    soft = np.zeros(num_symbols, dtype=complex)
     eps_trace = np.zeros(num_symbols)
     err_trace = np.zeros(num_symbols)
+    theta_trace = np.zeros(num_symbols)
     integ_trace = np.zeros(num_symbols)
     declares = []
     locks = []
-    injected = []
+    forced = []
     reacq = False
-    inject = dict(inject or {})
-    acq_shift = cfg.acq_shift if cfg.loop_mode == LOOP_AUTO else 0
 
     for k in range(num_symbols):
-        # reacquire after a declaration
+        # reacquire
         if reacq:
             taps = initial_taps(cfg)
             theta = integ = 0.0
             pend_g = 0j
             pend_flags = 0
-            st = LockState()
-            st.tracking = bool(cfg.auto_pi and cfg.loop_mode == LOOP_AUTO)
+            st = initial_state(cfg)
             reacq = False
 
-        # fault injection relative to lock
-        if "after_lock" in inject and locks and k == locks[0] + inject["after_lock"][0]:
-            theta += math.radians(inject["after_lock"][1])
-            injected.append(k)
-        if k in inject:
-            theta += math.radians(inject[k])
-            injected.append(k)
+        # forced state
+        if force is not None and not forced:
+            start = (locks[0] if locks else None) if force.after_lock else 0
+            if start is not None and k == start + force.symbol:
+                taps = rotate_taps(taps, force.taps_deg)
+                theta = math.remainder(theta + math.radians(force.theta_deg), TWO_PI)
+                forced.append(k)
 
         # pending tap update
         sat = 0
-        if pend_flags and k >= cfg.eq_hold:
+        if pend_flags:
             taps, sat = tap_update(taps, delay, pend_g, pend_mu, cfg.leak)
 
         # filter
@@ -492,48 +524,44 @@ def run_channel(t2, cfg, inject=None):
         zd = derotate(z, rot)
         n_i, n_q, decision, beta_vec = slicer(zd, cfg.qam)
         g, e, flag_i, flag_q = stop_and_go(z, decision, beta_vec, rot)
+        if st.age < cfg.eq_hold:
+            g = 0j
+            flag_i = flag_q = False
         pend_g = g
         pend_flags = int(flag_i) + int(flag_q)
         pend_mu = cfg.mu_trk if st.locked else cfg.mu_acq
-        if not st.locked and st.tracking and cfg.mu_pull >= 0:
-            pend_mu = cfg.mu_pull
 
         # phase loop
-        trk = cfg.loop_mode == LOOP_TRK or (cfg.loop_mode == LOOP_AUTO and st.tracking)
+        pi_form, kp, ki, pwr_stat = loop_form(cfg, st.tracking)
         eps = arcsine_detector(zd, decision)
-        pulling = trk and not st.locked and cfg.loop_mode == LOOP_AUTO
-        kp = cfg.acq_kp if pulling and cfg.acq_kp >= 0 else None
-        ki = cfg.acq_ki if pulling and cfg.acq_ki >= 0 else None
-        theta, integ = phase_loop(theta, integ, eps, trk, cfg, acq_shift, kp, ki)
-        theta = math.remainder(theta, TWO_PI)
+        theta, integ = phase_loop(theta, integ, eps, pi_form, kp, ki)
 
         # lock detector
-        declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, trk, cfg, report)
+        declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg, report)
         if declare:
             declares.append(k)
             if cfg.auto_reacq:
                 reacq = True
         elif lock_now:
             locks.append(k)
-            if cfg.loop_mode == LOOP_AUTO and not st.tracking:
+            if cfg.loop_mode in (LOOP_AUTO, LOOP_AUTO_GAIN1):
                 st.tracking = True
-                integ = st.seed * 2.0 ** -acq_shift
-        elif st.pull_now and cfg.loop_mode == LOOP_AUTO and not st.tracking:
-            st.tracking = True
-            st.pull_now = False
-            integ = st.seed * 2.0 ** -acq_shift
-            report.setdefault("pulls", []).append(k)
+            if cfg.loop_mode == LOOP_AUTO_GAIN1:
+                integ = st.seed
 
         hard[k] = (n_i, n_q)
+        soft[k] = zd
         lock[k] = st.locked
         tracking[k] = st.tracking
         eps_trace[k] = eps
         err_trace[k] = abs(e) ** 2
+        theta_trace[k] = theta
         integ_trace[k] = integ
 
-    return {"hard": hard, "lock": lock, "tracking": tracking, "eps": eps_trace,
-            "err": err_trace, "integ": integ_trace, "declares": declares, "locks": locks,
-            "injected": injected, "report": report, "taps": taps}
+    return {"hard": hard, "soft": soft, "lock": lock, "tracking": tracking, "eps": eps_trace,
+            "err": err_trace, "theta": theta_trace, "integ": integ_trace,
+            "declares": declares, "locks": locks, "forced": forced, "report": report,
+            "taps": taps}
 
 
 # ============================================================================
@@ -560,21 +588,37 @@ def align(out_sym, tx_sym, begin, max_lag=64):
     return lag, quarter
 
 
-def symbol_error_rate(hard, tx_indices, qam, start, skip=0):
-    """SER from symbol start + skip to the end, rotation and lag resolved."""
+def symbol_error_rate(hard, tx_indices, qam, start, skip=0, block=256):
+    """SER from symbol start + skip to the end, lag and rotation resolved.
+
+    The quarter turn is resolved again in every block, so that a cycle slip
+    costs only its own errors, and every change is counted as a slip.
+    """
     out_sym = levels_to_complex(hard, qam)
     tx_sym = levels_to_complex(tx_indices, qam)
     begin = start + skip
     if begin >= len(out_sym) - 128:
         return None
     lag, quarter = align(out_sym, tx_sym, begin)
-    derot = out_sym * (1j ** -quarter)
-    k = np.arange(begin, len(out_sym))
-    src = k - lag
-    valid = (src >= 0) & (src < len(tx_sym))
-    errors = np.count_nonzero(np.rint(derot[k[valid]]) != tx_sym[src[valid]])
-    return {"lag": lag, "quarter": quarter, "symbols": int(np.count_nonzero(valid)),
-            "errors": int(errors), "ser": errors / max(int(np.count_nonzero(valid)), 1)}
+    errors = 0
+    count = 0
+    slips = 0
+    previous = quarter
+    for first in range(begin, len(out_sym), block):
+        k = np.arange(first, min(first + block, len(out_sym)))
+        src = k - lag
+        valid = (src >= 0) & (src < len(tx_sym))
+        if not valid.any():
+            continue
+        rx = out_sym[k[valid]]
+        tx = tx_sym[src[valid]]
+        turn = int(round(np.angle(np.vdot(tx, rx)) / (math.pi / 2))) % 4
+        slips += int(turn != previous)
+        previous = turn
+        errors += int(np.count_nonzero(np.rint(rx * (1j ** -turn)) != tx))
+        count += int(np.count_nonzero(valid))
+    return {"lag": lag, "quarter": quarter, "symbols": count, "errors": errors,
+            "ser": errors / max(count, 1), "slips": slips}
 
 
 def rolling_ser(hard, tx_indices, qam, lag, quarter, window=256):
@@ -602,13 +646,15 @@ def parse_overrides(text):
     return values
 
 
-def run(stim, channel, cfg, inject=None, skip=256, verbose=False):
-    samples = read_samples(pathlib.Path(stim) / f"ch{channel:02d}_samples.hex")
-    tx = read_symbols(pathlib.Path(stim) / f"ch{channel:02d}_symbols.txt")
-    t2 = front_end(samples, cfg)
-    result = run_channel(t2, cfg, inject)
+def run(stim, channel, cfg, force=None, skip=256, t2=None):
+    stim = pathlib.Path(stim)
+    tx = read_symbols(stim / f"ch{channel:02d}_symbols.txt")
+    if t2 is None:
+        t2 = front_end(read_samples(stim / f"ch{channel:02d}_samples.hex"), cfg)
+    result = run_channel(t2, cfg, force)
     first_lock = result["locks"][0] if result["locks"] else None
-    # SER counted from the last lock that was not followed by a declaration
+
+    # SER from the first lock that no declaration follows
     final_lock = None
     for k in result["locks"]:
         if not any(d > k for d in result["declares"]):
@@ -622,37 +668,60 @@ def run(stim, channel, cfg, inject=None, skip=256, verbose=False):
     return result
 
 
+def summarize(result, cfg):
+    return {
+        "symbols":    result["num_symbols"],
+        "first_lock": result["first_lock"],
+        "final_lock": result["final_lock"],
+        "locks":      result["locks"],
+        "declares":   result["declares"],
+        "causes":     result["report"]["causes"],
+        "forced":     result["forced"],
+        "ser":        result["ser"],
+        "registers":  {key: hex(value) for key, value in cfg.registers().items()},
+    }
+
+
+def parse_force(text, after_lock):
+    fields = text.split(":")
+    force = Force(symbol=int(fields[0]), after_lock=after_lock)
+    if len(fields) > 1:
+        force.taps_deg = float(fields[1])
+    if len(fields) > 2:
+        force.theta_deg = float(fields[2])
+    return force
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Floating-point model of one channel.")
     parser.add_argument("--stim", required=True, help="stimulus folder")
     parser.add_argument("--channel", type=int, default=0)
     parser.add_argument("--set", nargs="*", metavar="FIELD=VALUE",
-                        help="override a Config field, for example mu_acq=12")
-    parser.add_argument("--inject-after-lock", metavar="SYMBOLS:DEG",
-                        help="rotate theta by DEG that many symbols after the first lock")
+                        help="override a Config field, for example mu_acq=15 (qam follows the "
+                             "stimulus unless given)")
+    parser.add_argument("--force", metavar="SYMBOL[:TAPS_DEG[:THETA_DEG]]",
+                        help="turn the taps (72 degrees by default) at the start of a symbol")
+    parser.add_argument("--force-after-lock", metavar="SYMBOLS[:TAPS_DEG[:THETA_DEG]]",
+                        help="as --force, counted from the first lock")
     parser.add_argument("--skip", type=int, default=256,
                         help="symbols after lock left out of the SER")
     parser.add_argument("--json", action="store_true", help="print the summary as JSON")
     parser.add_argument("--windows", action="store_true", help="print the 256-symbol windows")
     args = parser.parse_args(argv)
 
-    cfg = Config(**parse_overrides(args.set))
-    inject = None
-    if args.inject_after_lock:
-        after, degrees = args.inject_after_lock.split(":")
-        inject = {"after_lock": (int(after), float(degrees))}
-    result = run(args.stim, args.channel, cfg, inject, args.skip)
+    overrides = parse_overrides(args.set)
+    if "qam" not in overrides:
+        order = read_constellation(pathlib.Path(args.stim) / f"ch{args.channel:02d}_symbols.txt")
+        overrides["qam"] = QAM_CODE[order or 32]
+    cfg = Config(**overrides)
+    force = None
+    if args.force:
+        force = parse_force(args.force, False)
+    elif args.force_after_lock:
+        force = parse_force(args.force_after_lock, True)
+    result = run(args.stim, args.channel, cfg, force, args.skip)
 
-    summary = {
-        "symbols": result["num_symbols"],
-        "first_lock": result["first_lock"],
-        "final_lock": result["final_lock"],
-        "locks": result["locks"],
-        "declares": result["declares"],
-        "injected": result["injected"],
-        "ser": result["ser"],
-        "registers": {key: hex(value) for key, value in cfg.registers().items()},
-    }
+    summary = summarize(result, cfg)
     if args.json:
         print(json.dumps(summary))
     else:
@@ -663,7 +732,7 @@ def main(argv=None):
         ser = result["ser"]
         rates = (rolling_ser(result["hard"], result["tx"], cfg.qam, ser["lag"], ser["quarter"])
                  if ser else [])
-        for index, mer in enumerate(rep.get("mer", [])):
+        for index, mer in enumerate(rep["mer"]):
             var = rep["var64"][4 * index:4 * index + 4]
             rate = rates[index] if index < len(rates) else float("nan")
             print(f"win {index:3d} sym {256 * index:6d} pwr256 {mer:12.0f} "

@@ -15,10 +15,17 @@ the decimal I and Q level indices. Index n of L levels is the level 2n-L+1.
 Both files open with '#' lines that give the generator, the seed and every
 parameter of the channel.
 
-SNR is Eb/N0 in dB, so Es/N0 = SNR + 10 log10(log2 M). Echoes are added to
+SNR is Eb/N0 in dB, so Es/N0 = SNR + 10 log10(log2 M), with M the first
+constellation of the channel. Echoes are added to
 a direct path of gain one. On the direct path, symbol k peaks at sample
 2 (k + timing_offset_sym) (1 + 1e-6 sample_ppm). A positive cfo_hz turns the
 received constellation counterclockwise.
+
+From switch_symbol on, the transmitter changes to switch_to. "noise" stops
+the symbols and raises the noise so that the input power does not change,
+and the symbols file ends at switch_symbol. A constellation order sends that
+constellation from then on, scaled to the same mean power, and the symbols
+file continues with its level indices.
 """
 
 import argparse
@@ -65,6 +72,8 @@ OPTIONAL_KEYS = {
     "rolloff":        DEFAULT_ROLLOFF,
     "span_symbols":   DEFAULT_SPAN,
     "matched_filter": True,
+    "switch_symbol":  None,
+    "switch_to":      None,
 }
 
 
@@ -91,6 +100,11 @@ def constellation_indices(order):
 
 def index_to_level(index, order):
     return 2 * index - LEVELS[order] + 1
+
+
+def mean_power(points, order):
+    levels = index_to_level(points, order)
+    return float(np.mean(levels[:, 0] ** 2 + levels[:, 1] ** 2))
 
 
 # ============================================================================
@@ -190,18 +204,45 @@ def synthesize(config):
     levels = index_to_level(indices, order)
     symbols = levels[:, 0] + 1j * levels[:, 1]
 
+    # change of transmitter
+    switch = config["switch_symbol"]
+    target = config["switch_to"]
+    if switch is not None and target == "noise":
+        symbols[switch:] = 0
+    elif switch is not None:
+        points_after = constellation_indices(target)
+        after = points_after[rng.integers(0, target, size=config["num_symbols"] - switch)]
+        levels_after = index_to_level(after, target)
+        scale = math.sqrt(mean_power(points, order) / mean_power(points_after, target))
+        symbols[switch:] = scale * (levels_after[:, 0] + 1j * levels_after[:, 1])
+        indices = np.concatenate((indices[:switch], after))
+
     clean, steady = received_signal(symbols, config, num_samples)
+    if switch is not None and target == "noise":
+        kept = indices[:switch]
+    else:
+        kept = indices
     if config["snr_db"] is None:
-        return indices, clean, clean.copy()
+        return kept, clean, clean.copy()
 
     # Es is the mean received signal power per symbol, measured on the
     # noiseless samples after multipath and away from the burst edges, so
     # echo power counts as signal. The noise is white over the sample rate,
     # so its variance per sample is Es/N0 below the power per symbol.
+    if switch is not None and target == "noise":
+        steady[SAMPLES_PER_SYMBOL * switch:] = False
     signal_power = np.mean(np.abs(clean[steady]) ** 2)
     noise_variance = SAMPLES_PER_SYMBOL * signal_power / 10 ** (es_n0_db(config) / 10)
     noise = rng.standard_normal((2, num_samples)) * np.sqrt(noise_variance / 2)
-    return indices, clean, clean + noise[0] + 1j * noise[1]
+    noisy = clean + noise[0] + 1j * noise[1]
+
+    # Draw the extra noise last to keep the noise sequence before the switch
+    # the same as without a switch.
+    if switch is not None and target == "noise":
+        first = SAMPLES_PER_SYMBOL * switch
+        extra = rng.standard_normal((2, num_samples - first)) * np.sqrt(signal_power / 2)
+        noisy[first:] += extra[0] + 1j * extra[1]
+    return kept, clean, noisy
 
 
 def matched_filter(samples, config):
@@ -275,6 +316,14 @@ def load_case(path):
             raise ValueError(f"channel {config['channel']} out of range")
         if config["num_symbols"] <= 0 or config["rms"] <= 0:
             raise ValueError(f"channel {config['channel']}: num_symbols and rms must be positive")
+        switch = config["switch_symbol"]
+        if switch is not None:
+            if config["noise_only"] or not 0 < switch < config["num_symbols"]:
+                raise ValueError(f"channel {config['channel']}: switch_symbol {switch} "
+                                 f"out of range or on a noise-only channel")
+            if config["switch_to"] != "noise" and config["switch_to"] not in LEVELS:
+                raise ValueError(f"channel {config['channel']}: switch_to must be \"noise\" "
+                                 f"or one of {sorted(LEVELS)}")
         channels.append(config)
 
     numbers = [config["channel"] for config in channels]
