@@ -442,6 +442,11 @@ sets ``IRQ_STATUS`` bit 5.
      - 0 enabled, 1 locked, 2 blocked, 3 commit pending, 4 initialization
        pending, 5 tracking
 
+A reacquire that a committed change of ``loop_mode`` or ``qam`` will apply is
+shown by ``STATUS`` bit 3 until its pick, not by bit 4. ``MER`` is in the grid
+units of 32-QAM for every constellation (the algorithm specification, section
+5.1).
+
 Channel static registers can be written only while the channel is disabled. A
 write to ``PART`` while the channel is enabled is refused with ``pslverr`` and
 sets ``PART_ERR`` bit ``c`` and ``IRQ_STATUS`` bit 2. A write to ``FRONT``

@@ -8,6 +8,8 @@ module sal_fe_pass
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic    [AGC_TARGET_W-1:0]      agc_target,
+    input  logic    [ AID_COUNT_W-1:0]      agc_fast_len,
+    input  logic    [             4:0]      agc_fast_shift,
     input  logic    [NUM_CHANNELS-1:0][4:0] agc_shift,
     input  logic    [NUM_CHANNELS-1:0][4:0] tr_kp,
     input  logic    [NUM_CHANNELS-1:0][4:0] tr_ki,
@@ -72,6 +74,7 @@ module sal_fe_pass
   localparam logic signed [LOOP_SUM_W-1:0] ADJUST_MAX = LOOP_SUM_W'(TR_STEP_LIMIT);
   localparam logic signed [LOOP_SUM_W-1:0] ADJUST_MIN = -ADJUST_MAX;
   localparam logic [NCO_SUM_W-1:0] NCO_ONE = NCO_SUM_W'(1) << NCO_W;
+  localparam logic [AID_COUNT_W-1:0] AGC_COUNT_MAX = '1;
 
   localparam fe_state_t STATE_RESET = '{
       gain: AGC_GAIN_RESET,
@@ -82,7 +85,8 @@ module sal_fe_pass
       prev: '0,
       mid: '0,
       integ: '0,
-      step_adj: '0
+      step_adj: '0,
+      agc_count: '0
   };
 
   // ==========================================================================
@@ -135,8 +139,11 @@ module sal_fe_pass
   // the fields they need from the entry again instead of carrying them.
   fe_state_t [NUM_CHANNELS-1:0] state;
 
+  logic [NUM_CHANNELS-1:0] agc_fast;
+
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_due
     assign sample_due[channel] = state[channel].need != '0;
+    assign agc_fast[channel]   = state[channel].agc_count < agc_fast_len;
   end
 
   // ==========================================================================
@@ -208,7 +215,7 @@ module sal_fe_pass
   logic signed [TR_INTEG_W-1:0] s14_held_step_adj;
 
   always_ff @(posedge clk) begin
-    s6_agc_shift <= agc_shift[stage_channel[5]];
+    s6_agc_shift <= agc_fast[stage_channel[5]] ? agc_fast_shift : agc_shift[stage_channel[5]];
     s9_center         <= (state[stage_channel[8]].need != '0) ? state[stage_channel[8]].hist[1] :
         state[stage_channel[8]].hist[2];
     s11_mid <= state[stage_channel[10]].mid;
@@ -533,6 +540,8 @@ module sal_fe_pass
     assign entry_next.mid = mid_hit ? new_output : entry.mid;
     assign entry_next.integ = on_time_hit ? s14_integ : entry.integ;
     assign entry_next.step_adj = on_time_hit ? s14_step_adj : entry.step_adj;
+    assign entry_next.agc_count = sample_hit && entry.agc_count != AGC_COUNT_MAX ?
+        entry.agc_count + 1'b1 : entry.agc_count;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -13,7 +13,7 @@ module sal_frontend
     input  logic                                         clk,
     input  logic                                         rst_n,
     // The whole configuration is passed to every unit, and this one needs
-    // only the AGC target and the front-end static fields.
+    // only the AGC settings and the front-end static fields.
     // verilator lint_off UNUSEDSIGNAL
     input  sal_cfg_t                                     cfg,
     // verilator lint_on UNUSEDSIGNAL
@@ -97,23 +97,25 @@ module sal_frontend
   end
 
   sal_fe_pass u_pass (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .agc_target   (cfg.glb.agc_target),
-      .agc_shift    (agc_shift),
-      .tr_kp        (tr_kp),
-      .tr_ki        (tr_ki),
-      .chan_reset   (chan_ctl.chan_reset),
-      .chan_gen     (chan_ctl.gen),
-      .start        (pick_valid),
-      .start_channel(pick_channel),
-      .start_gen    (pick_gen),
-      .sample       (sample_rsp.sample),
-      .sample_due   (sample_due),
-      .done         (pass_done),
-      .done_channel (pass_channel),
-      .push         (pass_push),
-      .push_data    (pass_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .agc_target    (cfg.glb.agc_target),
+      .agc_fast_len  (cfg.glb.agc_fast_len),
+      .agc_fast_shift(cfg.glb.agc_fast_shift),
+      .agc_shift     (agc_shift),
+      .tr_kp         (tr_kp),
+      .tr_ki         (tr_ki),
+      .chan_reset    (chan_ctl.chan_reset),
+      .chan_gen      (chan_ctl.gen),
+      .start         (pick_valid),
+      .start_channel (pick_channel),
+      .start_gen     (pick_gen),
+      .sample        (sample_rsp.sample),
+      .sample_due    (sample_due),
+      .done          (pass_done),
+      .done_channel  (pass_channel),
+      .push          (pass_push),
+      .push_data     (pass_data)
   );
 
   // A channel in its reset cycle takes no sample, its pass being stale anyway

@@ -11,9 +11,13 @@ module tb_sal_frontend;
   localparam int unsigned BACKLOG_FILL = 400;
   localparam int unsigned BACKLOG_SETTLE = 200;
   localparam int unsigned BACKLOG_CYCLES = 4000;
+  localparam int unsigned SATURATE_CYCLES = 80000;
   localparam int unsigned DRAIN_CYCLES = 400;
-  localparam int unsigned WATCHDOG_CYCLES = 2 * RANDOM_CYCLES + BACKLOG_CYCLES + 20000;
   localparam int unsigned PASS_INTERVAL = 16;
+  localparam int unsigned DRAIN_LIMIT = 2 * BACKLOG_FILL * PASS_INTERVAL;
+  localparam int unsigned WATCHDOG_CYCLES = 2 * RANDOM_CYCLES + BACKLOG_CYCLES + SATURATE_CYCLES
+      + DRAIN_LIMIT + 20000;
+  localparam int unsigned AGC_COUNT_MAX = (1 << AID_COUNT_W) - 1;
   localparam int unsigned RESET_OFFSET_MAX = 16;
   localparam int unsigned MAX_ERRORS = 10;
 
@@ -118,6 +122,15 @@ module tb_sal_frontend;
   logic        [NUM_CHANNELS-1:0] avail_next;
   bit                             resets_enabled;
 
+  // Fast start: samples taken under each shift, and whole-block restarts
+  int unsigned                    taken_since_reset   [     NUM_CHANNELS];
+  int unsigned                    fast_samples;
+  int unsigned                    slow_samples;
+  int unsigned                    saturated_channels;
+  bit                             restart_due;
+  logic        [ AID_COUNT_W-1:0] restart_fast_len;
+  logic        [             4:0] restart_fast_shift;
+
   function automatic real gaussian();
     real sum;
     sum = 0.0;
@@ -178,6 +191,11 @@ module tb_sal_frontend;
     queued_t entry;
     t2_t     produced[$];
     entry.sample = next_sample(channel);
+    if (model[channel].agc_count < model[channel].fast_len) begin
+      fast_samples++;
+    end else begin
+      slow_samples++;
+    end
     model[channel].push_sample(int'(entry.sample.i), int'(entry.sample.q), produced);
     entry.outputs = produced.size();
     if (entry.outputs == 2) begin
@@ -204,6 +222,19 @@ module tb_sal_frontend;
   // ==========================================================================
   // Configuration
   // ==========================================================================
+  // Short fast starts are drawn most often, so that channels leave the fast
+  // start between their frequent resets.
+  function automatic logic [AID_COUNT_W-1:0] draw_fast_len();
+    if ($urandom_range(3) == 0) begin
+      return AID_COUNT_W'($urandom_range(AGC_COUNT_MAX, 256));
+    end
+    return AID_COUNT_W'($urandom_range(64, 1));
+  endfunction
+
+  function automatic logic [4:0] draw_fast_shift();
+    return 5'($urandom_range(4) == 0 ? $urandom_range(31) : $urandom_range(12, 4));
+  endfunction
+
   task automatic setup_channels();
     cfg = '0;
     for (int k = 0; k < $bits(sal_cfg_t) / 32 + 1; k++) begin
@@ -211,6 +242,8 @@ module tb_sal_frontend;
     end
     cfg.glb.agc_target = ($urandom_range(1) == 0) ? AGC_TARGET_W'(320000) :
         AGC_TARGET_W'($urandom_range(1 << 23, 1000));
+    cfg.glb.agc_fast_len = draw_fast_len();
+    cfg.glb.agc_fast_shift = draw_fast_shift();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       cfg.stat[c].agc_shift =
           5'($urandom_range(4) == 0 ? $urandom_range(31) : $urandom_range(16, 6));
@@ -220,7 +253,9 @@ module tb_sal_frontend;
           32'(cfg.glb.agc_target),
           32'(cfg.stat[c].agc_shift),
           32'(cfg.stat[c].tr_kp),
-          32'(cfg.stat[c].tr_ki)
+          32'(cfg.stat[c].tr_ki),
+          32'(cfg.glb.agc_fast_len),
+          32'(cfg.glb.agc_fast_shift)
       );
       amplitude[c] = real'($urandom_range(20000, 300));
       noise[c] = amplitude[c] * real'($urandom_range(30)) / 100.0;
@@ -307,7 +342,25 @@ module tb_sal_frontend;
       ingress[reset_channel].delete();
       expected[reset_channel].delete();
       model[reset_channel].reset();
+      taken_since_reset[reset_channel] = 0;
       reset_count++;
+    end
+
+    // Every channel reset at once, the only time the global fast start can
+    // change, as it would with every channel disabled
+    if (restart_due) begin
+      restart_due = 1'b0;
+      cfg.glb.agc_fast_len = restart_fast_len;
+      cfg.glb.agc_fast_shift = restart_fast_shift;
+      chan_ctl.chan_reset = '1;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        reset_armed[c] = 1'b0;
+        ingress[c].delete();
+        expected[c].delete();
+        model[c].set_fast_start(int'(restart_fast_len), int'(restart_fast_shift));
+        model[c].reset();
+        taken_since_reset[c] = 0;
+      end
     end
 
     // Ingress outputs of this cycle
@@ -387,6 +440,7 @@ module tb_sal_frontend;
         entry.outputs = 0;
       end else begin
         entry = ingress[channel].pop_front();
+        taken_since_reset[channel]++;
       end
       response_pipe[0] = '{valid: 1'b1, sample : entry.sample};
       if (measuring) begin
@@ -429,6 +483,12 @@ module tb_sal_frontend;
     end
     avail = '0;
     avail_next = '0;
+    restart_due = 1'b0;
+    fast_samples = 0;
+    slow_samples = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      taken_since_reset[c] = 0;
+    end
     sample_rsp = '0;
     t2_pop = '0;
     pair_due = 1'b0;
@@ -457,13 +517,41 @@ module tb_sal_frontend;
     repeat (BACKLOG_CYCLES) run_cycle(1'b0, 1'b1);
     measuring = 1'b0;
 
-    // Random traffic again, then drain
+    // Random traffic again with the fast start off
+    restart_due = 1'b1;
+    restart_fast_len = '0;
+    restart_fast_shift = draw_fast_shift();
     resets_enabled = 1'b1;
     repeat (RANDOM_CYCLES) run_cycle(1'b1, 1'b0);
+
+    // Every channel backlogged without resets past the end of its count
     resets_enabled = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       reset_armed[c] = 1'b0;
       stall_until[c] = 0;
+    end
+    restart_due = 1'b1;
+    restart_fast_len = draw_fast_len();
+    restart_fast_shift = draw_fast_shift();
+    repeat (SATURATE_CYCLES) run_cycle(1'b0, 1'b1);
+    saturated_channels = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (taken_since_reset[c] > AGC_COUNT_MAX) begin
+        saturated_channels++;
+      end
+    end
+
+    // Drain
+    for (int unsigned k = 0; k < DRAIN_LIMIT; k++) begin
+      bit busy;
+      busy = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        busy |= ingress[c].size() != 0;
+      end
+      if (!busy) begin
+        break;
+      end
+      run_cycle(1'b0, 1'b0);
     end
     repeat (DRAIN_CYCLES) run_cycle(1'b0, 1'b0);
 
@@ -477,6 +565,26 @@ module tb_sal_frontend;
                   ingress[c].size(),
                   t2_count[c],
                   expected[c].size()
+                  ));
+      end
+    end
+
+    // Channel state after the drain, agc_count included
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      fe_state_t dut_state;
+      fe_state_t model_state;
+      dut_state   = u_dut.u_pass.state[c];
+      model_state = model[c].state();
+      if (dut_state !== model_state) begin
+        fail_case($sformatf(
+                  "channel %0d state after drain: gain %0d agc_count %0d need %0d, model %0d %0d %0d",
+                  c,
+                  dut_state.gain,
+                  dut_state.agc_count,
+                  dut_state.need,
+                  model_state.gain,
+                  model_state.agc_count,
+                  model_state.need
                   ));
       end
     end
@@ -507,8 +615,11 @@ module tb_sal_frontend;
     $display("samples with no output %0d, with two outputs %0d", zero_output_samples,
              two_output_samples);
     $display("channel-cycles with a full T/2 FIFO %0d", full_fifo_cycles);
+    $display("samples under the fast shift %0d, under agc_shift %0d, channels past %0d samples %0d",
+             fast_samples, slow_samples, AGC_COUNT_MAX, saturated_channels);
     if (reset_in_pass == 0 || two_output_samples == 0 || zero_output_samples == 0
-        || full_fifo_cycles == 0) begin
+        || full_fifo_cycles == 0 || fast_samples == 0 || slow_samples == 0
+        || saturated_channels == 0) begin
       $fatal(1, "FAIL: stimulus missed a case");
     end
     if (errors != 0) begin
