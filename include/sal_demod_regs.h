@@ -80,22 +80,31 @@
 #define SAL_DEMOD_AGC_TARGET_RESET      320000u
 
 #define SAL_DEMOD_LOCK_VAR_OFFSET       0x044u  /* RW, static */
-#define SAL_DEMOD_LOCK_VAR_RESET        2048u
+#define SAL_DEMOD_LOCK_VAR_RESET        10240u
 
 #define SAL_DEMOD_UNLOCK_VAR_OFFSET     0x048u  /* RW, static */
-#define SAL_DEMOD_UNLOCK_VAR_RESET      32768u
+#define SAL_DEMOD_UNLOCK_VAR_RESET      49152u
 
 #define SAL_DEMOD_LOCK_PWR_OFFSET       0x04Cu  /* RW, static */
-#define SAL_DEMOD_LOCK_PWR_RESET        65536u
+#define SAL_DEMOD_LOCK_PWR_RESET        81920u
 
 #define SAL_DEMOD_UNLOCK_PWR_OFFSET     0x050u  /* RW, static */
-#define SAL_DEMOD_UNLOCK_PWR_RESET      1048576u
+#define SAL_DEMOD_UNLOCK_PWR_RESET      524288u
 
 #define SAL_DEMOD_LOCK_MISC_OFFSET      0x054u  /* RW, static */
 #define SAL_DEMOD_LOCK_MISC_RESET       0x00002004u
 
 #define SAL_DEMOD_SAT_LIMIT_OFFSET      0x058u  /* RW, static */
 #define SAL_DEMOD_SAT_LIMIT_RESET       64u
+
+#define SAL_DEMOD_AGC_FAST_OFFSET       0x05Cu  /* RW, static */
+#define SAL_DEMOD_AGC_FAST_RESET        0x000A0100u
+
+#define SAL_DEMOD_EQ_HOLD_OFFSET        0x060u  /* RW, static */
+#define SAL_DEMOD_EQ_HOLD_RESET         256u
+
+#define SAL_DEMOD_PLATEAU_OFFSET        0x064u  /* RW, static */
+#define SAL_DEMOD_PLATEAU_RESET         0x00040FFFu
 
 /* ----------------------------------------------------------------------------
  * Global register fields
@@ -135,6 +144,16 @@
 #define SAL_DEMOD_ACQ_TIMEOUT_MASK      0x0000FF00u
 #define SAL_DEMOD_SAT_LIMIT_SHIFT       0u
 #define SAL_DEMOD_SAT_LIMIT_MASK        0x0000FFFFu
+#define SAL_DEMOD_AGC_FAST_LEN_SHIFT    0u
+#define SAL_DEMOD_AGC_FAST_LEN_MASK     0x00000FFFu
+#define SAL_DEMOD_AGC_FAST_SHIFT_SHIFT  16u
+#define SAL_DEMOD_AGC_FAST_SHIFT_MASK   0x001F0000u
+#define SAL_DEMOD_EQ_HOLD_SHIFT         0u
+#define SAL_DEMOD_EQ_HOLD_MASK          0x00000FFFu
+#define SAL_DEMOD_PLATEAU_ARM_SHIFT     0u
+#define SAL_DEMOD_PLATEAU_ARM_MASK      0x00000FFFu
+#define SAL_DEMOD_PLATEAU_HORIZON_SHIFT 16u
+#define SAL_DEMOD_PLATEAU_HORIZON_MASK  0x00070000u
 
 /* ----------------------------------------------------------------------------
  * Channel registers, offsets from SAL_DEMOD_CHAN_BASE(c)
@@ -149,10 +168,10 @@
 #define SAL_DEMOD_CFG0_RESET            0x01210000u
 
 #define SAL_DEMOD_CFG1_OFFSET           0x04u  /* RW, shadow */
-#define SAL_DEMOD_CFG1_RESET            0x0700100Eu
+#define SAL_DEMOD_CFG1_RESET            0x0700100Fu
 
 #define SAL_DEMOD_CFG2_OFFSET           0x08u  /* RW, shadow */
-#define SAL_DEMOD_CFG2_RESET            0x00000802u
+#define SAL_DEMOD_CFG2_RESET            0x07010A04u
 
 #define SAL_DEMOD_ACTIVE0_OFFSET        0x0Cu  /* RO */
 #define SAL_DEMOD_ACTIVE0_RESET         SAL_DEMOD_CFG0_RESET
@@ -215,6 +234,7 @@
 #define SAL_DEMOD_LOOP_ACQ              0u
 #define SAL_DEMOD_LOOP_TRK              1u
 #define SAL_DEMOD_LOOP_AUTO             2u
+#define SAL_DEMOD_LOOP_AUTO_GAIN1       3u
 
 #define SAL_DEMOD_CFG1_MU_ACQ_SHIFT     0u
 #define SAL_DEMOD_CFG1_MU_ACQ_MASK      0x0000001Fu
@@ -229,6 +249,10 @@
 #define SAL_DEMOD_CFG2_LOOP_KP_MASK     0x0000000Fu
 #define SAL_DEMOD_CFG2_LOOP_KI_SHIFT    8u
 #define SAL_DEMOD_CFG2_LOOP_KI_MASK     0x00001F00u
+#define SAL_DEMOD_CFG2_ACQ_KP_SHIFT     16u
+#define SAL_DEMOD_CFG2_ACQ_KP_MASK      0x000F0000u
+#define SAL_DEMOD_CFG2_ACQ_KI_SHIFT     24u
+#define SAL_DEMOD_CFG2_ACQ_KI_MASK      0x1F000000u
 
 #define SAL_DEMOD_PART_BASE_SHIFT       0u
 #define SAL_DEMOD_PART_BASE_MASK        0x000007FFu

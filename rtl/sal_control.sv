@@ -44,7 +44,7 @@ module sal_control
   localparam int unsigned CHAN_SPAN_W = CHAN_WORD_W + WORD_LSB;
   localparam int unsigned SYMBOL_SPAN_W = 3;
 
-  localparam logic [ADDR_W-1:0] GLOBAL_END = ADDR_W'('h05C);
+  localparam logic [ADDR_W-1:0] GLOBAL_END = ADDR_W'('h068);
   localparam logic [ADDR_W-1:0] CHAN_BASE = ADDR_W'('h100);
   localparam logic [ADDR_W-1:0] CHAN_END = CHAN_BASE + ADDR_W'(NUM_CHANNELS << CHAN_SPAN_W);
   localparam logic [ADDR_W-1:0] SYMBOL_BASE = ADDR_W'('h500);
@@ -73,7 +73,7 @@ module sal_control
   // Channel words
   localparam int unsigned CFG_WORDS = 3;
   localparam int unsigned CHAN_WORDS = 8;
-  localparam int unsigned GLOBAL_WORDS = 9;
+  localparam int unsigned GLOBAL_WORDS = 12;
   localparam int unsigned CHAN_CFG0 = 0;
   localparam int unsigned CHAN_PART = 6;
   localparam int unsigned CHAN_FRONT = 7;

@@ -10,7 +10,7 @@ module sal_control_regs
     localparam int unsigned DATA_W = 32,
     localparam int unsigned CFG_WORDS = 3,
     localparam int unsigned CHAN_WORDS = 8,
-    localparam int unsigned GLOBAL_WORDS = 9,
+    localparam int unsigned GLOBAL_WORDS = 12,
     localparam int unsigned SYMBOL_COUNT_W = 32
 ) (
     input  logic                                                         clk,
@@ -57,6 +57,8 @@ module sal_control_regs
   localparam int unsigned CFG1_REF_TAP = 24;
   localparam int unsigned CFG2_LOOP_KP = 0;
   localparam int unsigned CFG2_LOOP_KI = 8;
+  localparam int unsigned CFG2_ACQ_KP = 16;
+  localparam int unsigned CFG2_ACQ_KI = 24;
   localparam int unsigned PART_BASE = 0;
   localparam int unsigned PART_SIZE = 16;
   localparam int unsigned FRONT_AGC_SHIFT = 0;
@@ -64,6 +66,10 @@ module sal_control_regs
   localparam int unsigned FRONT_TR_KI = 16;
   localparam int unsigned MISC_PLATEAU_SHIFT = 0;
   localparam int unsigned MISC_ACQ_TIMEOUT = 8;
+  localparam int unsigned FAST_LEN = 0;
+  localparam int unsigned FAST_SHIFT = 16;
+  localparam int unsigned PLATEAU_ARM = 0;
+  localparam int unsigned PLATEAU_HORIZON = 16;
 
   // Channel words, read order
   localparam int unsigned WORD_CFG0 = 0;
@@ -83,6 +89,9 @@ module sal_control_regs
   localparam int unsigned GLOBAL_UNLOCK_PWR = 6;
   localparam int unsigned GLOBAL_LOCK_MISC = 7;
   localparam int unsigned GLOBAL_SAT_LIMIT = 8;
+  localparam int unsigned GLOBAL_AGC_FAST = 9;
+  localparam int unsigned GLOBAL_EQ_HOLD = 10;
+  localparam int unsigned GLOBAL_PLATEAU = 11;
 
   // --------------------------------------------------------------------------
   // Reset values
@@ -90,13 +99,15 @@ module sal_control_regs
   localparam chan_cfg_t CHAN_CFG_RESET = '{
       rate: '0,
       qam: QAM32,
-      mu_acq: 5'd14,
+      mu_acq: 5'd15,
       mu_trk: 5'd16,
       leak: 4'd0,
       ref_tap: TAP_IDX_W'(7),
       loop_mode: LOOP_AUTO,
-      loop_kp: 4'd2,
-      loop_ki: 5'd8,
+      loop_kp: 4'd4,
+      loop_ki: 5'd10,
+      acq_kp: 4'd1,
+      acq_ki: 5'd7,
       auto_reacq: 1'b1
   };
 
@@ -104,14 +115,19 @@ module sal_control_regs
 
   localparam global_cfg_t GLOBAL_CFG_RESET = '{
       agc_target: AGC_TARGET_W'(320000),
-      lock_var: 24'd2048,
-      unlock_var: 26'd32768,
-      lock_pwr: 28'd65536,
-      unlock_pwr: 30'd1048576,
+      lock_var: 24'd10240,
+      unlock_var: 26'd49152,
+      lock_pwr: 28'd81920,
+      unlock_pwr: 30'd524288,
       plateau_shift: 4'd4,
       sat_limit: 16'd64,
       acq_timeout: 8'd32,
-      block_timeout: 16'd1024
+      block_timeout: 16'd1024,
+      agc_fast_len: AID_COUNT_W'(256),
+      agc_fast_shift: 5'd10,
+      eq_hold: AID_COUNT_W'(256),
+      plateau_arm: AID_COUNT_W'(4095),
+      plateau_horizon: 3'd4
   };
 
   function automatic chan_static_t static_reset(input int unsigned channel);
@@ -145,6 +161,8 @@ module sal_control_regs
       default: begin
         cfg_word[CFG2_LOOP_KP+:$bits(value.loop_kp)] = value.loop_kp;
         cfg_word[CFG2_LOOP_KI+:$bits(value.loop_ki)] = value.loop_ki;
+        cfg_word[CFG2_ACQ_KP+:$bits(value.acq_kp)]   = value.acq_kp;
+        cfg_word[CFG2_ACQ_KI+:$bits(value.acq_ki)]   = value.acq_ki;
       end
     endcase
   endfunction
@@ -167,6 +185,8 @@ module sal_control_regs
     if (select[WORD_CFG2]) begin
       cfg_written.loop_kp = data[CFG2_LOOP_KP+:$bits(value.loop_kp)];
       cfg_written.loop_ki = data[CFG2_LOOP_KI+:$bits(value.loop_ki)];
+      cfg_written.acq_kp  = data[CFG2_ACQ_KP+:$bits(value.acq_kp)];
+      cfg_written.acq_ki  = data[CFG2_ACQ_KI+:$bits(value.acq_ki)];
     end
   endfunction
 
@@ -191,6 +211,7 @@ module sal_control_regs
   logic      [NUM_CHANNELS-1:0] init_applied;
   logic      [NUM_CHANNELS-1:0] full_set;
   logic      [NUM_CHANNELS-1:0] reacq_set;
+  logic      [NUM_CHANNELS-1:0] mode_change;
 
   assign request_bits = write_data[NUM_CHANNELS-1:0];
   assign disabled     = enable_write ? enabled_q & ~request_bits : '0;
@@ -203,11 +224,20 @@ module sal_control_regs
     end
   end
 
+  // The active set cannot change while a commit is pending, so a change of
+  // mode or constellation is found per channel ahead of the pick.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      mode_change[c] = pending_q[c] && (pending_cfg_q[c].loop_mode != active_q[c].loop_mode
+          || pending_cfg_q[c].qam != active_q[c].qam);
+    end
+  end
+
   // A request raised in the cycle of a pick survives that pick. The full
   // initialization of a reset is raised at the end of the reset cycle, when
   // the generation advances, so a pick in the reset cycle cannot take it.
   assign commit_applied = picked & pending_q;
-  assign init_applied   = picked & (init_full_q | init_reacq_q);
+  assign init_applied   = picked & (init_full_q | init_reacq_q | mode_change);
   assign full_set       = enable_accept | (chan_reset_q & enabled_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,6 +349,17 @@ module sal_control_regs
       if (global_write[GLOBAL_SAT_LIMIT]) begin
         global_q.sat_limit <= write_data[$bits(global_q.sat_limit)-1:0];
       end
+      if (global_write[GLOBAL_AGC_FAST]) begin
+        global_q.agc_fast_len   <= write_data[FAST_LEN+:AID_COUNT_W];
+        global_q.agc_fast_shift <= write_data[FAST_SHIFT+:$bits(global_q.agc_fast_shift)];
+      end
+      if (global_write[GLOBAL_EQ_HOLD]) begin
+        global_q.eq_hold <= write_data[AID_COUNT_W-1:0];
+      end
+      if (global_write[GLOBAL_PLATEAU]) begin
+        global_q.plateau_arm     <= write_data[PLATEAU_ARM+:AID_COUNT_W];
+        global_q.plateau_horizon <= write_data[PLATEAU_HORIZON+:$bits(global_q.plateau_horizon)];
+      end
     end
   end
 
@@ -358,7 +399,7 @@ module sal_control_regs
       pick_ctl.init = INIT_NONE;
     end else if (init_full_q[pick.channel]) begin
       pick_ctl.init = INIT_FULL;
-    end else if (init_reacq_q[pick.channel]) begin
+    end else if (init_reacq_q[pick.channel] || mode_change[pick.channel]) begin
       pick_ctl.init = INIT_REACQ;
     end else begin
       pick_ctl.init = INIT_NONE;
@@ -412,6 +453,13 @@ module sal_control_regs
     global_words[GLOBAL_LOCK_MISC][MISC_ACQ_TIMEOUT+:$bits(global_q.acq_timeout)] =
         global_q.acq_timeout;
     global_words[GLOBAL_SAT_LIMIT][$bits(global_q.sat_limit)-1:0] = global_q.sat_limit;
+    global_words[GLOBAL_AGC_FAST][FAST_LEN+:AID_COUNT_W] = global_q.agc_fast_len;
+    global_words[GLOBAL_AGC_FAST][FAST_SHIFT+:$bits(global_q.agc_fast_shift)] =
+        global_q.agc_fast_shift;
+    global_words[GLOBAL_EQ_HOLD][AID_COUNT_W-1:0] = global_q.eq_hold;
+    global_words[GLOBAL_PLATEAU][PLATEAU_ARM+:AID_COUNT_W] = global_q.plateau_arm;
+    global_words[GLOBAL_PLATEAU][PLATEAU_HORIZON+:$bits(global_q.plateau_horizon)] =
+        global_q.plateau_horizon;
   end
 
   // ==========================================================================
@@ -431,6 +479,12 @@ module sal_control_regs
   pick_applies_own_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pick_ctl.commit |-> commit_applied[pick.channel]);
+
+  mode_commit_initializes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_ctl.commit && (pick_ctl.cfg.loop_mode != active_q[pick.channel].loop_mode
+                   || pick_ctl.cfg.qam != active_q[pick.channel].qam) |->
+                   pick_ctl.init != INIT_NONE);
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel_assertions
     gen_advances_on_reset :

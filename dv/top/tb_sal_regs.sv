@@ -59,7 +59,10 @@ module tb_sal_regs;
   localparam logic [11:0] REG_UNLOCK_PWR = 12'h050;
   localparam logic [11:0] REG_LOCK_MISC = 12'h054;
   localparam logic [11:0] REG_SAT_LIMIT = 12'h058;
-  localparam logic [11:0] GLOBAL_END = 12'h05C;
+  localparam logic [11:0] REG_AGC_FAST = 12'h05C;
+  localparam logic [11:0] REG_EQ_HOLD = 12'h060;
+  localparam logic [11:0] REG_PLATEAU = 12'h064;
+  localparam logic [11:0] GLOBAL_END = 12'h068;
 
   localparam logic [11:0] REG_CHAN_BASE = 12'h100;
   localparam logic [11:0] REG_CHAN_STRIDE = 12'h040;
@@ -89,15 +92,18 @@ module tb_sal_regs;
   localparam logic [31:0] RATE_CAP_DEFAULT = 32'd301989;
   localparam logic [31:0] BLOCK_TIMEOUT_RESET = 32'd1024;
   localparam logic [31:0] AGC_TARGET_RESET = 32'd320000;
-  localparam logic [31:0] LOCK_VAR_RESET = 32'd2048;
-  localparam logic [31:0] UNLOCK_VAR_RESET = 32'd32768;
-  localparam logic [31:0] LOCK_PWR_RESET = 32'd65536;
-  localparam logic [31:0] UNLOCK_PWR_RESET = 32'd1048576;
+  localparam logic [31:0] LOCK_VAR_RESET = 32'd10240;
+  localparam logic [31:0] UNLOCK_VAR_RESET = 32'd49152;
+  localparam logic [31:0] LOCK_PWR_RESET = 32'd81920;
+  localparam logic [31:0] UNLOCK_PWR_RESET = 32'd524288;
   localparam logic [31:0] LOCK_MISC_RESET = 32'h0000_2004;
   localparam logic [31:0] SAT_LIMIT_RESET = 32'd64;
+  localparam logic [31:0] AGC_FAST_RESET = 32'h000A_0100;
+  localparam logic [31:0] EQ_HOLD_RESET = 32'd256;
+  localparam logic [31:0] PLATEAU_RESET = 32'h0004_0FFF;
   localparam logic [31:0] CFG0_RESET = 32'h0121_0000;
-  localparam logic [31:0] CFG1_RESET = 32'h0700_100E;
-  localparam logic [31:0] CFG2_RESET = 32'h0000_0802;
+  localparam logic [31:0] CFG1_RESET = 32'h0700_100F;
+  localparam logic [31:0] CFG2_RESET = 32'h0701_0A04;
   localparam logic [31:0] FRONT_RESET = 32'h0010_080E;
 
   // Field masks
@@ -106,9 +112,12 @@ module tb_sal_regs;
   localparam logic [31:0] CFG0_MASK = 32'h0137_FFFF;
   localparam logic [31:0] CFG0_RESERVED = 32'h0200_0000;
   localparam logic [31:0] CFG1_MASK = 32'h3F0F_1F1F;
-  localparam logic [31:0] CFG2_MASK = 32'h0000_1F0F;
+  localparam logic [31:0] CFG2_MASK = 32'h1F0F_1F0F;
   localparam logic [31:0] PART_MASK = 32'h0FFF_07FF;
   localparam logic [31:0] FRONT_MASK = 32'h001F_1F1F;
+  localparam logic [31:0] AGC_FAST_MASK = 32'h001F_0FFF;
+  localparam logic [31:0] EQ_HOLD_MASK = 32'h0000_0FFF;
+  localparam logic [31:0] PLATEAU_MASK = 32'h0007_0FFF;
   localparam logic [31:0] COUNTER_MAX = 32'd65535;
 
   // Interrupt and status bits
@@ -334,6 +343,9 @@ module tb_sal_regs;
     add_reg("UNLOCK_PWR", REG_UNLOCK_PWR, ACCESS_RW, UNLOCK_PWR_RESET, 32'h3FFF_FFFF, '0);
     add_reg("LOCK_MISC", REG_LOCK_MISC, ACCESS_RW, LOCK_MISC_RESET, 32'h0000_FF0F, '0);
     add_reg("SAT_LIMIT", REG_SAT_LIMIT, ACCESS_RW, SAT_LIMIT_RESET, 32'h0000_FFFF, '0);
+    add_reg("AGC_FAST", REG_AGC_FAST, ACCESS_RW, AGC_FAST_RESET, AGC_FAST_MASK, '0);
+    add_reg("EQ_HOLD", REG_EQ_HOLD, ACCESS_RW, EQ_HOLD_RESET, EQ_HOLD_MASK, '0);
+    add_reg("PLATEAU", REG_PLATEAU, ACCESS_RW, PLATEAU_RESET, PLATEAU_MASK, '0);
 
     // Bit 25 of CFG0 is named reserved without an access rule, so it is not checked
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -667,6 +679,8 @@ module tb_sal_regs;
     cfg.ref_tap = cfg1[24+:TAP_IDX_W];
     cfg.loop_kp = cfg2[3:0];
     cfg.loop_ki = cfg2[12:8];
+    cfg.acq_kp = cfg2[19:16];
+    cfg.acq_ki = cfg2[28:24];
     return cfg;
   endfunction
 
@@ -681,6 +695,11 @@ module tb_sal_regs;
     glb.acq_timeout = LOCK_MISC_RESET[15:8];
     glb.sat_limit = SAT_LIMIT_RESET[15:0];
     glb.block_timeout = BLOCK_TIMEOUT_RESET[15:0];
+    glb.agc_fast_len = AGC_FAST_RESET[AID_COUNT_W-1:0];
+    glb.agc_fast_shift = AGC_FAST_RESET[20:16];
+    glb.eq_hold = EQ_HOLD_RESET[AID_COUNT_W-1:0];
+    glb.plateau_arm = PLATEAU_RESET[AID_COUNT_W-1:0];
+    glb.plateau_horizon = PLATEAU_RESET[18:16];
     return glb;
   endfunction
 
@@ -1775,7 +1794,10 @@ module tb_sal_regs;
         REG_LOCK_PWR,
         REG_UNLOCK_PWR,
         REG_LOCK_MISC,
-        REG_SAT_LIMIT
+        REG_SAT_LIMIT,
+        REG_AGC_FAST,
+        REG_EQ_HOLD,
+        REG_PLATEAU
     };
     foreach (static_regs[k]) begin
       reg_write_refused(static_regs[k], 32'h0000_0101);
@@ -1896,6 +1918,14 @@ module tb_sal_regs;
     reg_write(REG_LOCK_MISC, 32'h0000_3005);
     glb_now.plateau_shift = 4'd5;
     glb_now.acq_timeout   = 8'h30;
+    reg_write(REG_AGC_FAST, 32'h0008_0040);
+    glb_now.agc_fast_len   = AID_COUNT_W'(64);
+    glb_now.agc_fast_shift = 5'd8;
+    reg_write(REG_EQ_HOLD, 32'd100);
+    glb_now.eq_hold = AID_COUNT_W'(100);
+    reg_write(REG_PLATEAU, 32'h0003_0080);
+    glb_now.plateau_arm     = AID_COUNT_W'(128);
+    glb_now.plateau_horizon = 3'd3;
     reg_write(REG_BLOCK_TIMEOUT, 32'd1500);
     reg_write(REG_IRQ_ENABLE, IRQ_MASK);
     program_channel(9, with_rate(CFG0_RESET, RATE_8M5), 32'h0102_0304, 32'h0000_0305, part_word(
