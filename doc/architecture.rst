@@ -238,7 +238,8 @@ runs the AGC, interpolator, detector, loop and NCO of the algorithm, writes the
 state back and pushes at most one T/2 sample within 14 cycles. Because a
 channel is never picked while its pass is in flight, its output depends only on
 its own sample sequence. A pass whose generation is stale when it completes
-writes nothing and pushes nothing.
+writes nothing and pushes nothing. Each channel's ``agc_count`` is compared with ``AGC_FAST_LEN`` beside its
+state, so the AGC stage only selects between two shifts.
 
 5 Scheduler
 ===========
@@ -293,6 +294,18 @@ and in parallel the rotated decision and beta form the flags and gated error
 while the detector product and the vectoring CORDIC form ``eps``. The phase
 loop and lock detector then produce the next state, and the symbol retires.
 
+Every choice that depends only on the channel's state and configuration is
+made at slot start and carried in the slot header: the loop form and its
+gains, the lock statistic of the mode, the equalizer hold (``age`` against
+``EQ_HOLD``) and whether the plateau rule is armed. The arming test is written
+as ``acq_windows * 256 >= EQ_HOLD + PLATEAU_ARM + H * 256``, two additions and
+one compare, which is the algorithm's condition without a subtraction that can
+go negative. The decision-error power is shifted by the constellation's
+``PWR_SHIFT`` and clamped in one extra stage of the flag pipeline, which uses
+two of the spare cycles before the pending update is needed, so the retire
+latency of 27 cycles and the turnaround of 33 are unchanged. The state array
+grew by 102 bits per channel for ``pwr_hist`` and ``age``.
+
 9 Egress
 ========
 
@@ -311,7 +324,7 @@ interface specification.
      - Organization
      - ASAP7 macro
    * - Sample RAM
-     - 1024 x 64, two samples per word, write mask per half
+     - 1024 x 64, two samples per word, whole-word writes
      - 8 x ``fakeregfile_128x64``
    * - Context RAM
      - 48 x 960
@@ -319,3 +332,16 @@ interface specification.
 
 Both sit behind ``sal_ram_1r1w``. The state array, row prefetch stages,
 front-end state, T/2 FIFOs and queues are flops.
+
+A register file defines no result for a read of the row being written, so no
+read may meet a write on one row. Ingress writes the sample RAM only in whole
+words. An even sample waits in its channel's stage register until the odd
+sample of its word arrives, and the first sample of a partition with an odd
+base is kept in a register of its own and never written, because the other
+half of that word belongs to the neighbouring partition. A read of a sample
+held in either register is served from it and skips the RAM. The RAM wrapper
+asserts that a read and a write never meet on one row, and the simulation
+models of the macros return an inverted row on such a read, so a missed case
+also fails the model comparison. The context RAM needs no such measure,
+because a channel is never picked while in flight and its rows are written
+back well before its next prefetch.

@@ -182,48 +182,109 @@ module sal_ingress
   end
 
   // ==========================================================================
-  // Sample RAM
+  // Sample store
   // ==========================================================================
-  logic                       write_valid;
-  address_t                   write_address;
-  sample_t                    write_sample;
-  logic     [WORD_ADDR_W-1:0] ram_wr_addr;
-  logic     [     HALVES-1:0] ram_wr_mask;
-  logic     [     WORD_W-1:0] ram_rd_data;
-  address_t                   read_address;
+  // The register file returns an undefined row when a row is read and written
+  // in the same cycle, so a RAM read must never meet a write. Every write is
+  // therefore a whole word. An even sample waits in its channel's stage
+  // register until its partner arrives, and both are written together. The
+  // first sample of a partition at an odd base shares its word with another
+  // partition, so it is kept in a register of its own and never written. A
+  // sample read from either register skips the RAM.
+  typedef logic [WORD_ADDR_W-1:0] word_address_t;
+
+  sample_t [NUM_CHANNELS-1:0] stage_sample;
+  sample_t [NUM_CHANNELS-1:0] first_sample;
+
+  logic                       in_even;
+  logic                       in_last;
+  logic                       in_first_odd;
+  logic                       in_staged;
+  logic                       in_ram_write;
+
+  assign in_even = !write_sum[0];
+  assign in_last = (count_t'(in_offset) + 1'b1 == in_size);
+  assign in_first_odd = (in_offset == '0) && in_base[0];
+  assign in_staged = in_even && !in_last;
+  assign in_ram_write = accept && !in_first_odd && !in_staged;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (push[channel] && in_staged) begin
+        stage_sample[channel] <= in_sample;
+      end
+      if (push[channel] && in_first_odd) begin
+        first_sample[channel] <= in_sample;
+      end
+    end
+  end
+
+  // RAM write
+  logic          write_valid;
+  chan_t         write_channel;
+  word_address_t write_word;
+  sample_t       write_high;
+  sample_t       write_low;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid   <= 1'b0;
-      write_address <= '0;
+      write_channel <= '0;
+      write_word    <= '0;
     end else begin
-      write_valid   <= accept;
-      write_address <= address_t'(write_sum);
+      write_valid   <= in_ram_write;
+      write_channel <= in_channel;
+      write_word    <= write_sum[SAMPLE_ADDR_W-1:1];
     end
   end
 
+  // The last sample of a partition at an even address is written with a copy
+  // of itself in the high half. That half is either outside every enabled
+  // partition or the first sample of a partition at an odd base, which is
+  // never read from the RAM.
   always_ff @(posedge clk) begin
-    write_sample <= in_sample;
+    write_high <= in_sample;
+    write_low  <= in_even ? in_sample : stage_sample[in_channel];
   end
 
-  assign ram_wr_addr  = write_address[SAMPLE_ADDR_W-1:1];
-  assign ram_wr_mask  = {write_address[0], !write_address[0]};
-  assign read_address = address_t'(read_sum);
+  // RAM read
+  count_t                     read_occupancy;
+  logic                       read_even;
+  logic                       read_last;
+  logic                       read_first_odd;
+  logic                       read_partner_pending;
+  logic                       read_staged;
+  logic                       read_register;
+  logic                       ram_read;
+  word_address_t              read_word;
+  logic          [WORD_W-1:0] ram_rd_data;
 
-  // Reads may hit the word being written, always in its other half, so the
-  // old word returned by the RAM is correct for the half that is read.
+  assign read_occupancy = occupancy[sample_req.channel];
+  assign read_even = !read_sum[0];
+  assign read_last = (count_t'(read_offset_now) + 1'b1 == read_size);
+  assign read_first_odd = (read_offset_now == '0) && read_base[0];
+  assign read_word = read_sum[SAMPLE_ADDR_W-1:1];
+
+  // The partner of the oldest sample is not yet in the RAM when it is the only
+  // sample, or when it arrived in the last cycle and is being written now.
+  assign read_partner_pending = (read_occupancy == count_t'(1)) ||
+      (read_occupancy == count_t'(2) && write_valid && write_channel == sample_req.channel);
+  assign read_staged = read_even && !read_last && read_partner_pending;
+  assign read_register = read_first_odd || read_staged;
+  assign ram_read = sample_req.valid && !read_register;
+
   sal_ram_1r1w #(
       .DEPTH     (RAM_WORDS),
       .WIDTH     (WORD_W),
-      .MASK_WIDTH(HALVES)
+      .MASK_WIDTH(1)
   ) u_sample_ram (
       .clk    (clk),
       .wr_en  (write_valid),
-      .wr_addr(ram_wr_addr),
-      .wr_mask(ram_wr_mask),
-      .wr_data({write_sample, write_sample}),
-      .rd_en  (sample_req.valid),
-      .rd_addr(read_address[SAMPLE_ADDR_W-1:1]),
+      .wr_addr(write_word),
+      .wr_mask(1'b1),
+      .wr_data({write_high, write_low}),
+      .rd_en  (ram_read),
+      .rd_addr(read_word),
       .rd_data(ram_rd_data)
   );
 
@@ -232,23 +293,36 @@ module sal_ingress
   // ==========================================================================
   logic    read_valid;
   logic    read_half;
+  logic    read_from_register;
+  sample_t register_sample;
   logic    response_valid;
   sample_t response_sample;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid     <= 1'b0;
-      read_half      <= 1'b0;
-      response_valid <= 1'b0;
+      read_valid         <= 1'b0;
+      read_half          <= 1'b0;
+      read_from_register <= 1'b0;
+      response_valid     <= 1'b0;
     end else begin
-      read_valid     <= sample_req.valid;
-      read_half      <= read_address[0];
-      response_valid <= read_valid;
+      read_valid         <= sample_req.valid;
+      read_half          <= read_sum[0];
+      read_from_register <= read_register;
+      response_valid     <= read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    response_sample <= read_half ? ram_rd_data[HALF_W+:HALF_W] : ram_rd_data[0+:HALF_W];
+    register_sample <= read_first_odd ? first_sample[sample_req.channel] :
+        stage_sample[sample_req.channel];
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_from_register) begin
+      response_sample <= register_sample;
+    end else begin
+      response_sample <= read_half ? ram_rd_data[HALF_W+:HALF_W] : ram_rd_data[0+:HALF_W];
+    end
   end
 
   always_comb begin
@@ -300,6 +374,31 @@ module sal_ingress
 
   tready_low_in_reset :
   assert property (@(posedge clk) reset_edges >= 2 |-> !s_axis_tready);
+
+  // Address of each channel's staged sample, kept for the checks only
+  address_t [NUM_CHANNELS-1:0] stage_address;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (push[channel] && in_staged) begin
+        stage_address[channel] <= address_t'(write_sum);
+      end
+    end
+  end
+
+  odd_write_pairs_with_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_ram_write && !in_even |->
+                   stage_address[in_channel] == address_t'(write_sum) - 1'b1);
+
+  staged_read_hits_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sample_req.valid && read_staged |->
+                   stage_address[sample_req.channel] == address_t'(read_sum));
+
+  ram_read_apart_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(ram_read && write_valid && read_word == write_word));
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assertions
     occupancy_within_size :

@@ -25,8 +25,6 @@ module sal_ram_1r1w #(
   // ==========================================================================
   // Behavioural array
   // ==========================================================================
-  // A read of the row written in the same cycle returns the old row. Ingress
-  // relies on this only for the half of a word that is not being written.
   logic [WIDTH-1:0] memory[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -148,6 +146,11 @@ module sal_ram_1r1w #(
     read_in_range :
     assert property (@(posedge clk) rd_en |-> rd_addr < ADDR_WIDTH'(DEPTH));
   end
+
+  // The register-file macros define no result for a read of the row being
+  // written, so users must keep reads and writes on different rows.
+  read_write_apart :
+  assert property (@(posedge clk) !(wr_en && rd_en && wr_addr == rd_addr));
 `endif
 
 endmodule

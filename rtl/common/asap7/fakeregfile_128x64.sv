@@ -16,18 +16,19 @@ module fakeregfile_128x64 (
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] memory[128];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      memory[waddr_in] <= (wdata_in & wmask_in) | (memory[waddr_in] & ~wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= memory[raddr_in];
-    end
-  end
+  sal_regfile_model #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wmask_in (wmask_in),
+      .wdata_in (wdata_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
 
 endmodule
