@@ -1,0 +1,31 @@
+# ============================================================================
+# sched_fair.sby: scheduler overtake bound, four channels
+# ============================================================================
+# Run by make formal, which writes the four-channel copy of sal_pkg named by
+# SAL_FORMAL_PKG. The prove task is unbounded (PDR). The cover task needs 47
+# cycles, because the last channel must wait for three picks after its first
+# rate credit.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 50
+timeout 900
+
+[engines]
+prove: abc pdr
+cover: smtbmc boolector
+
+[script]
+read_slang -DFORMAL --top fv_sal_sched_fair sal_pkg.sv sal_rr_arbiter.sv sal_scheduler.sv fv_sal_sched_fair.sv
+prep -top fv_sal_sched_fair
+
+[files]
+sal_pkg.sv ${SAL_FORMAL_PKG}
+rtl/common/sal_rr_arbiter.sv
+rtl/sal_scheduler.sv
+dv/formal/fv_sal_sched_fair.sv
