@@ -1,8 +1,6 @@
 # ============================================================================
-# constraint.sdc: timing constraints of sal_demod
+# constraint.sdc: timing constraints of the block and its units
 # ============================================================================
-
-current_design sal_demod
 
 # ASAP7 libraries use picoseconds
 set clk_period 3000
@@ -15,14 +13,23 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # ============================================================================
 # Data ports
 # ============================================================================
-# Every data port connects to a register on clk outside the block. The
+# Every data port connects to a register on clk outside the design. The
 # maximum of 600 ps, a fifth of the period, is left to that register and the
 # wire to it, and the minimum of 50 ps stands for the shortest external path,
 # so hold is also checked at the ports.
 set io_delay_max 600
 set io_delay_min 50
 
-set data_inputs [get_ports -filter "direction == input && name != clk && name != rst_n" *]
+# At the top, rst_n is asynchronous and enters through the reset
+# synchronizer. A unit takes its rst_n from the synchronizer's flop, so there
+# it is timed like any other input.
+set reset_sync_cells [get_cells -quiet u_reset_sync.*]
+
+if { [llength $reset_sync_cells] > 0 } {
+  set data_inputs [get_ports -filter "direction == input && name != clk && name != rst_n" *]
+} else {
+  set data_inputs [get_ports -filter "direction == input && name != clk" *]
+}
 set data_outputs [all_outputs]
 
 set_input_delay -clock clk -max $io_delay_max $data_inputs
@@ -33,5 +40,6 @@ set_output_delay -clock clk -min $io_delay_min $data_outputs
 # ============================================================================
 # Exceptions
 # ============================================================================
-# rst_n is asynchronous, and the synchronizer releases the reset on clk
-set_false_path -from [get_ports rst_n] -to [get_cells u_reset_sync.*]
+if { [llength $reset_sync_cells] > 0 } {
+  set_false_path -from [get_ports rst_n] -to $reset_sync_cells
+}
