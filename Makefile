@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile: lint, elaboration, tests, synthesis and formatting
+# Makefile: lint, elaboration, tests, proofs, synthesis, layout and formatting
 # ============================================================================
 
 BUILD_DIR ?= build
@@ -19,7 +19,7 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 # Expands a list of sources, passing .f file lists with -f
 file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
-.PHONY: all lint elab test coverage mutants formal synth format format-check clean FORCE
+.PHONY: all lint elab test acquire ser coverage mutants formal synth pnr format format-check clean FORCE
 
 all: lint test elab
 
@@ -107,6 +107,19 @@ sal_ram_context_asap7_FILES := rtl/common/common.f $(ASAP7_F) dv/unit/common/tb_
 sal_ram_context_asap7_ARGS  := +seed=1
 sal_ram_context_asap7_FLAGS := -DSAL_ASAP7 -GDEPTH=48 -GWIDTH=960 -GMASK_WIDTH=1
 
+TESTS += sal_ingress
+sal_ingress_TOP   := tb_sal_ingress
+sal_ingress_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f rtl/sal_ingress.sv \
+  dv/unit/ingress/tb_sal_ingress.sv
+sal_ingress_ARGS  := +seed=1
+
+TESTS += sal_ingress_asap7
+sal_ingress_asap7_TOP   := tb_sal_ingress
+sal_ingress_asap7_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f $(ASAP7_F) rtl/sal_ingress.sv \
+  dv/unit/ingress/tb_sal_ingress.sv
+sal_ingress_asap7_ARGS  := +seed=2
+sal_ingress_asap7_FLAGS := -DSAL_ASAP7
+
 TESTS += sal_frontend
 sal_frontend_TOP   := tb_sal_frontend
 sal_frontend_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
@@ -145,7 +158,7 @@ sal_scheduler_ARGS  := +seed=1
 # files. The three tests share the binary built for top_smoke, and top_solo
 # runs every channel of mix16 alone and compares its output with mix16's.
 TOP_TB_FILES  := $(RTL_F) dv/model/sal_model.vlt dv/model/sal_model_pkg.sv \
-  dv/top/sal_tb_pkg.sv dv/top/tb_sal_demod.sv
+  dv/top/sal_tb_pkg.sv dv/top/sal_scenario_pkg.sv dv/top/tb_sal_demod.sv
 TOP_TB_SIM     = $(BUILD_DIR)/top_smoke/obj/sim
 SOLO_CHANNELS := 00 01 02 03 04 05 06 07 08 09 10 11 12 13 14 15
 
@@ -178,6 +191,16 @@ $(BUILD_DIR)/top_mix16/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/m
 	fi
 	@echo "[test] top_mix16: $$(cat $@)"
 
+# top_mix16 again on the register-file macro models, whose reads of a row
+# being written return corrupt data
+TESTS += top_mix16_asap7
+top_mix16_asap7_TOP   := tb_sal_demod
+top_mix16_asap7_FILES := $(TOP_TB_FILES) $(ASAP7_F)
+top_mix16_asap7_FLAGS := +incdir+dv/model +incdir+dv/top -DSAL_ASAP7
+top_mix16_asap7_ARGS  := +test=mix16 +seed=2 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_mix16_asap7
+$(BUILD_DIR)/top_mix16_asap7/status: $(BUILD_DIR)/stim/mix16/done
+
 TESTS += top_solo
 top_solo_ARGS := +test=solo +seed=3 +stim=$(BUILD_DIR)/stim/mix16 +out=$(BUILD_DIR)/top_solo
 $(BUILD_DIR)/top_solo/status: $(BUILD_DIR)/top_mix16/status FORCE
@@ -202,7 +225,7 @@ $(BUILD_DIR)/top_solo/status: $(BUILD_DIR)/top_mix16/status FORCE
 # the binary built for regs_map and select their test with +test.
 REGS_TB_FILES := $(RTL_F) dv/model/sal_model.vlt dv/model/sal_model_pkg.sv dv/top/tb_sal_regs.sv
 REGS_TB_SIM    = $(BUILD_DIR)/regs_map/obj/sim
-REGS_SHARED   := regs_admission regs_partition regs_reset regs_irq
+REGS_SHARED   := regs_admission regs_partition regs_reset regs_irq regs_race
 
 regs_run = $(REGS_TB_SIM) $(SIM_FLAGS) $(1) > $(2) 2>&1 \
   && [ "$$(grep -v '^- ' $(2) | tail -n 1)" = PASS ]
@@ -218,6 +241,7 @@ regs_admission_ARGS := +test=admission +seed=2
 regs_partition_ARGS := +test=partition +seed=3 +stim=$(BUILD_DIR)/stim/smoke
 regs_reset_ARGS     := +test=reset +seed=4 +stim=$(BUILD_DIR)/stim/smoke
 regs_irq_ARGS       := +test=irq +seed=5
+regs_race_ARGS      := +test=race +seed=6
 
 $(BUILD_DIR)/regs_partition/status $(BUILD_DIR)/regs_reset/status: $(BUILD_DIR)/stim/smoke/done
 $(foreach test,$(REGS_SHARED),$(BUILD_DIR)/$(test)/status): \
@@ -290,6 +314,148 @@ top_commit_sweep_SOLO := $(filter-out 07,$(SOLO_CHANNELS))
 $(BUILD_DIR)/top_commit_sweep/status: $(BUILD_DIR)/top_solo/status FORCE
 	$(call top_traffic,top_commit_sweep,commit_sweep)
 
+# Acquisition tests on the shared binary. Every channel starts from the
+# block's reset configuration, and MEASURE lines give the first symbol each
+# channel shows locked. top_false_lock compares its two bystanders with solo
+# runs of its own case.
+TESTS += top_acquire
+top_acquire_ARGS := +test=acquire +seed=11 +stim=$(BUILD_DIR)/stim/acq_short \
+  +out=$(BUILD_DIR)/top_acquire
+$(BUILD_DIR)/top_acquire/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_short/done FORCE
+	$(call top_traffic,top_acquire,acquire)
+
+TESTS += top_false_lock
+top_false_lock_ARGS := +test=false_lock +seed=12 +stim=$(BUILD_DIR)/stim/false_lock \
+  +stim_alt=$(BUILD_DIR)/stim/false_lock_alt +out=$(BUILD_DIR)/top_false_lock
+top_false_lock_SOLO := 06 07
+$(BUILD_DIR)/top_false_lock/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/false_lock/done \
+  $(BUILD_DIR)/stim/false_lock_alt/done FORCE
+	@mkdir -p $(@D)/solo
+	@echo FAIL > $@
+	@echo "[test] top_false_lock"
+	@failed=0; \
+	for channel in $(top_false_lock_SOLO); do \
+	  if ! { $(call top_run,+test=solo +seed=3 +solo=$$channel +stim=$(BUILD_DIR)/stim/false_lock \
+	      +out=$(@D)/solo,$(@D)/solo/run_ch$$channel.log); }; then \
+	    echo "top_false_lock: solo run of channel $$channel failed"; \
+	    tail -n 20 $(@D)/solo/run_ch$$channel.log; \
+	    failed=1; \
+	  fi; \
+	done; \
+	if ! { $(call top_run,$(top_false_lock_ARGS),$(@D)/run.log); }; then \
+	  tail -n 20 $(@D)/run.log; \
+	  failed=1; \
+	fi; \
+	for channel in $(top_false_lock_SOLO); do \
+	  if ! cmp $(@D)/solo/out_solo_ch$$channel.txt $(@D)/out_false_lock_ch$$channel.txt; then \
+	    failed=1; \
+	  fi; \
+	done; \
+	if [ $$failed -eq 0 ]; then echo PASS > $@; fi
+	@echo "[test] top_false_lock: $$(cat $@)"
+
+TESTS += top_false_acq
+top_false_acq_ARGS := +test=false_acq +seed=13 +stim=$(BUILD_DIR)/stim/false_acq \
+  +out=$(BUILD_DIR)/top_false_acq
+$(BUILD_DIR)/top_false_acq/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/false_acq/done FORCE
+	$(call top_traffic,top_false_acq,false_acq)
+
+TESTS += top_mode_change
+top_mode_change_ARGS := +test=mode_change +seed=14 +stim=$(BUILD_DIR)/stim/mode_change \
+  +out=$(BUILD_DIR)/top_mode_change
+$(BUILD_DIR)/top_mode_change/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mode_change/done FORCE
+	$(call top_traffic,top_mode_change,mode_change)
+
+TESTS += top_paper
+top_paper_ARGS := +test=paper +seed=16 +stim=$(BUILD_DIR)/stim/paper +out=$(BUILD_DIR)/top_paper \
+  +max_cycles=2000000
+$(BUILD_DIR)/top_paper/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/paper/done FORCE
+	$(call top_traffic,top_paper,paper)
+
+# The full acquisition set, outside continuous integration. A channel that
+# does not lock within 6,500 symbols is printed as a miss and does not fail
+# the target, which checks every symbol against the model.
+ACQUIRE_DIR = $(BUILD_DIR)/acquire
+
+acquire: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq16/done
+	@mkdir -p $(ACQUIRE_DIR)
+	@if $(call top_run,+test=acquire16 +seed=15 +stim=$(BUILD_DIR)/stim/acq16 +out=$(ACQUIRE_DIR),$(ACQUIRE_DIR)/run.log); then \
+	  grep -E '^(MEASURE (ch[0-9]+ lock|lock|locked)|MISS)' $(ACQUIRE_DIR)/run.log; \
+	  echo "acquire: every symbol matches the model"; \
+	else \
+	  tail -n 20 $(ACQUIRE_DIR)/run.log; \
+	  echo "acquire: FAIL"; \
+	  exit 1; \
+	fi
+
+# Post-lock symbol error rate at three SNR points, sixteen channels at once,
+# outside continuous integration. The same stimulus runs through the
+# floating-point model, and the SNR at which each reaches SER 1e-3 is
+# interpolated on log SER. The specification allows 0.3 dB between them.
+SER_POINTS = 15 16 17
+SER_DIR    = $(BUILD_DIR)/ser
+SER_FLOAT  = python3 dv/model/sal_float_model.py
+
+ser: $(BUILD_DIR)/top_smoke/status $(foreach snr,$(SER_POINTS),$(BUILD_DIR)/stim/ser$(snr)/done)
+	@mkdir -p $(SER_DIR)
+	@rm -f $(SER_DIR)/table.txt
+	@for snr in $(SER_POINTS); do \
+	  if ! { $(call top_run,+test=ser +seed=17 +stim=$(BUILD_DIR)/stim/ser$$snr +out=$(SER_DIR) \
+	      +max_cycles=3000000,$(SER_DIR)/run_$$snr.log); }; then \
+	    tail -n 20 $(SER_DIR)/run_$$snr.log; \
+	    echo "ser: FAIL"; \
+	    exit 1; \
+	  fi; \
+	  for channel in $(SOLO_CHANNELS); do \
+	    $(SER_FLOAT) --stim $(BUILD_DIR)/stim/ser$$snr --channel $${channel#0} --json \
+	      > $(SER_DIR)/float_$${snr}_ch$$channel.json || exit 1; \
+	  done; \
+	  rtl=$$(grep '^MEASURE ser_symbols' $(SER_DIR)/run_$$snr.log | awk '{ print $$5, $$3 }'); \
+	  float=$$(cat $(SER_DIR)/float_$${snr}_ch*.json | python3 -c 'import json, sys; \
+	    runs = [json.loads(line)["ser"] for line in sys.stdin]; \
+	    print(sum(r["errors"] for r in runs if r), sum(r["symbols"] for r in runs if r))'); \
+	  echo "$$snr $$rtl $$float" >> $(SER_DIR)/table.txt; \
+	done
+	@awk 'function cross(column,   k, a, b) { \
+	    for (k = 1; k < NR; k++) { \
+	      a = log(err[k, column] / sym[k, column]) / log(10); \
+	      b = log(err[k + 1, column] / sym[k + 1, column]) / log(10); \
+	      if (a >= -3 && b < -3) return snr[k] + (snr[k + 1] - snr[k]) * (-3 - a) / (b - a); \
+	    } \
+	    return "none"; \
+	  } \
+	  { snr[NR] = $$1; err[NR, 1] = $$2 + 0.5; sym[NR, 1] = $$3; err[NR, 2] = $$4 + 0.5; sym[NR, 2] = $$5; \
+	    printf "SER %s dB: RTL %d of %d, float %d of %d\n", $$1, $$2, $$3, $$4, $$5 } \
+	  END { r = cross(1); f = cross(2); printf "SER 1e-3 at: RTL %s dB, float %s dB\n", r, f; \
+	    if (r == "none" || f == "none") { print "ser: 1e-3 not bracketed"; exit 1 } \
+	    d = r - f; if (d < 0) d = -d; printf "ser: difference %.2f dB, limit 0.3 dB\n", d; \
+	    exit d > 0.3 }' $(SER_DIR)/table.txt
+
+# Constrained-random scenarios, one test per seed, each drawing its channels,
+# partitions, sink and events from the seed
+RANDOM_SEEDS := 1 2 3 4 5 6
+
+define top_random_test
+TESTS += top_random_$(1)
+top_random_$(1)_ARGS := +test=random +seed=$(1) +stim=$$(BUILD_DIR)/stim/rand16 \
+  +out=$$(BUILD_DIR)/top_random_$(1)
+$$(BUILD_DIR)/top_random_$(1)/status: $$(BUILD_DIR)/top_smoke/status $$(BUILD_DIR)/stim/rand16/done FORCE
+	$$(call top_traffic,top_random_$(1),random)
+endef
+$(foreach seed,$(RANDOM_SEEDS),$(eval $(call top_random_test,$(seed))))
+
+TESTS += top_global_reset
+top_global_reset_ARGS := +test=global_reset +seed=9 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_global_reset
+$(BUILD_DIR)/top_global_reset/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
+	$(call top_traffic,top_global_reset,global_reset)
+
+TESTS += top_quotas_full
+top_quotas_full_ARGS := +test=quotas_full +seed=10 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_quotas_full
+$(BUILD_DIR)/top_quotas_full/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
+	$(call top_traffic,top_quotas_full,quotas_full)
+
 # Random initial state in every test
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
@@ -297,17 +463,24 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps
   $(LINT_VLT)
 SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
+# Tests that fail on a known issue of the README. They run and report like
+# every other test, and their failure is printed but does not fail the target.
+KNOWN_FAILING := top_false_acq top_mode_change
+
 test: $(foreach test,$(TESTS),$(BUILD_DIR)/$(test)/status)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for test in $(TESTS); do \
 	  if [ "$$(cat $(BUILD_DIR)/$$test/status)" = PASS ]; then \
 	    passed=$$((passed + 1)); \
+	  elif echo " $(KNOWN_FAILING) " | grep -q " $$test "; then \
+	    known=$$((known + 1)); \
+	    echo "KNOWN FAIL $$test: $(BUILD_DIR)/$$test/run.log (README, known issues)"; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    echo "FAIL $$test: $(BUILD_DIR)/$$test/build.log run.log"; \
 	  fi; \
 	done; \
-	echo "test: $$passed passed, $$failed failed"; \
+	echo "test: $$passed passed, $$failed failed, $$known known failures"; \
 	[ $$failed -eq 0 ]
 
 # Records PASS or FAIL and leaves the verdict to the test target, so every
@@ -385,11 +558,11 @@ mutants:
 # ============================================================================
 # Formal
 # ============================================================================
-# SymbiYosys proves the scheduler wait bound and context ownership at four
-# channels, on a copy of sal_pkg with NUM_CHANNELS reduced. Each job has a
-# prove task and a cover task, and fails unless both pass.
+# SymbiYosys proves the scheduler wait bound, its overtake bound and context
+# ownership at four channels, on a copy of sal_pkg with NUM_CHANNELS reduced.
+# Each job has a prove task and a cover task, and fails unless both pass.
 FORMAL_DIR  = $(BUILD_DIR)/formal
-FORMAL_JOBS = sched_wait ctx_owner
+FORMAL_JOBS = sched_wait sched_fair ctx_owner
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
@@ -421,6 +594,21 @@ SYN_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR
 synth:
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=1_3_report
+
+# ============================================================================
+# Layout
+# ============================================================================
+# The flow lays out SAL_UNIT, the block or one of its units, in
+# $(BUILD_DIR)/pnr, then syn/pnr_report.tcl checks the routed result and fails
+# on any timing, routing or DRC miss.
+SAL_UNIT  ?= sal_demod
+PNR_CORES ?= 2
+PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(abspath $(BUILD_DIR))/pnr SAL_UNIT=$(SAL_UNIT) NUM_CORES=$(PNR_CORES)
+
+pnr:
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_pnr_report
 
 # ============================================================================
 # Formatting

@@ -2,10 +2,1228 @@
 // sal_acq_tests.svh: acquisition, false-lock and mode-change tests
 // ============================================================================
 
-  function automatic bit acq_profile();
-    return 1'b0;
-  endfunction
+// Channel numbers are passed as int and register words are read by field.
+/* verilator lint_off UNUSEDSIGNAL */
 
-  task automatic acq_test(output bit handled);
-    handled = 1'b0;
-  endtask
+// ==========================================================================
+// Limits
+// ==========================================================================
+localparam longint unsigned ACQ_LOCK_LIMIT = 6500;
+localparam int unsigned ACQ_SHORT_LOCKS = 4;
+localparam longint unsigned DECLARE_LIMIT = 2000;
+localparam longint unsigned LOCK_SETTLE = 512;
+localparam longint unsigned FORCE_SYMBOL = 1000;
+localparam int ALIGN_LAG_MAX = 64;
+localparam real FORCE_DEGREES = 72.0;
+localparam longint unsigned COUNTER_MAX = 65535;
+localparam logic [11:0] ACQ_REG_CNT_SAT = 12'h30;
+localparam longint unsigned QUIET_SPAN = 1200;
+
+// A gain-one loop at 130 kHz stands up to pi/18 off the grid and a
+// 72-degree state is 18 degrees from the nearest quarter turn. Windows are
+// checked only under a PI loop or at 0 Hz, so half of that gap separates them.
+localparam real ROTATION_TOLERANCE = 9.0;
+
+// Tap saturation: the largest step size
+localparam logic [4:0] MU_DIVERGE = 5'd2;
+
+// ==========================================================================
+// Scenario roles
+// ==========================================================================
+typedef enum int unsigned {
+  ROLE_NONE,
+  ROLE_BYSTANDER,
+  ROLE_NOISE,
+  ROLE_QAM_SPLICE,
+  ROLE_ROTATE_LOCKED,
+  ROLE_ROTATE_ACQ,
+  ROLE_SAT_LOCKED,
+  ROLE_SAT_UNLOCKED,
+  ROLE_MODE_PATH,
+  ROLE_QAM_COMMIT,
+  ROLE_RATE_COMMIT,
+  ROLE_MU_COMMIT,
+  ROLE_GAIN_COMMIT
+} acq_role_e;
+
+acq_role_e       acq_role      [NUM_CHANNELS];
+loop_mode_e      acq_start_mode[NUM_CHANNELS];
+loop_mode_e      acq_path      [NUM_CHANNELS] [$];
+longint          acq_onset     [NUM_CHANNELS];
+longint unsigned acq_commit_at [NUM_CHANNELS] [$];
+sal_stim_channel acq_alt       [NUM_CHANNELS];
+int              acq_tx_i      [NUM_CHANNELS] [$];
+int              acq_tx_q      [NUM_CHANNELS] [$];
+int unsigned     acq_failures;
+
+// Output stream, per channel
+longint unsigned acq_beats     [NUM_CHANNELS];
+longint          acq_first_lock[NUM_CHANNELS];
+bit              acq_lock_shown[NUM_CHANNELS];
+longint unsigned acq_lock_since[NUM_CHANNELS];
+longint unsigned acq_rises     [NUM_CHANNELS] [$];
+longint unsigned acq_falls     [NUM_CHANNELS] [$];
+
+function automatic bit acq_is_test();
+  return test_name inside {"acquire", "acquire16", "false_lock", "false_acq", "mode_change", "paper", "ser"};
+endfunction
+
+function automatic bit acq_profile();
+  case (test_name)
+    "acquire": case_name = "acq_short";
+    "acquire16": case_name = "acq16";
+    "false_lock": case_name = "false_lock";
+    "false_acq": case_name = "false_acq";
+    "mode_change": case_name = "mode_change";
+    "paper": case_name = "paper";
+    "ser": case_name = "ser16";
+    default: return 1'b0;
+  endcase
+  sink.consume_percent = 25;
+  sink.stall_permille = 0;
+  sink.credit_gap_percent = 20;
+  return 1'b1;
+endfunction
+
+// ==========================================================================
+// Output monitor
+// ==========================================================================
+always @(posedge clk) begin
+  if (env_ready && rst_n === 1'b1 && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
+    acq_take_beat(int'(m_axis_tdest), m_axis_tuser);
+  end
+end
+
+function automatic void acq_take_beat(input int unsigned channel, input logic lock);
+  if (lock && !acq_lock_shown[channel]) begin
+    acq_rises[channel].push_back(acq_beats[channel]);
+    acq_lock_since[channel] = acq_beats[channel];
+    if (acq_first_lock[channel] < 0) begin
+      acq_first_lock[channel] = longint'(acq_beats[channel]);
+    end
+  end
+  if (!lock && acq_lock_shown[channel]) begin
+    acq_falls[channel].push_back(acq_beats[channel]);
+  end
+  acq_lock_shown[channel] = lock;
+  acq_beats[channel]++;
+endfunction
+
+function automatic bit acq_settled(input int unsigned channel);
+  return acq_lock_shown[channel] && acq_beats[channel] - acq_lock_since[channel] >= LOCK_SETTLE;
+endfunction
+
+function automatic void acq_fail(input string message);
+  $display("ACQFAIL test %s seed %0d: %s", test_name, seed, message);
+  acq_failures++;
+endfunction
+
+// ==========================================================================
+// Configuration
+// ==========================================================================
+// Runs after the stimulus is loaded. Channels start from the block's reset
+// configuration with their own rate and constellation, and a channel whose
+// start differs gets a new model.
+function automatic void acq_configure();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    acq_beats[c] = 0;
+    acq_first_lock[c] = -1;
+    acq_lock_shown[c] = 1'b0;
+    acq_lock_since[c] = 0;
+    acq_role[c] = ROLE_NONE;
+    acq_start_mode[c] = LOOP_AUTO;
+    acq_onset[c] = -1;
+  end
+  acq_failures = 0;
+  if (!acq_is_test()) begin
+    return;
+  end
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] != null) begin
+      acq_role[c] = ROLE_BYSTANDER;
+      board.trace_on[c] = 1'b1;
+    end
+  end
+
+  case (test_name)
+    "false_lock": begin
+      acq_role[0] = ROLE_NOISE;
+      acq_role[1] = ROLE_QAM_SPLICE;
+      acq_role[2] = ROLE_ROTATE_LOCKED;
+      acq_role[3] = ROLE_ROTATE_LOCKED;
+      acq_start_mode[3] = LOOP_AUTO_GAIN1;
+      acq_role[4] = ROLE_SAT_LOCKED;
+      acq_role[5] = ROLE_SAT_UNLOCKED;
+    end
+    "false_acq": begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (stim[c] != null) begin
+          acq_role[c] = ROLE_ROTATE_ACQ;
+          acq_start_mode[c] = c % 2 == 0 ? LOOP_AUTO : LOOP_AUTO_GAIN1;
+        end
+      end
+    end
+    "mode_change": acq_mode_plan();
+    "paper": begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        acq_start_mode[c] = LOOP_ACQ;
+      end
+    end
+    default: ;
+  endcase
+
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    if (acq_role[c] != ROLE_BYSTANDER) begin
+      board.lazy[c] = 1'b1;
+    end
+    stim[c].cfg0[21:20] = 2'(acq_start_mode[c]);
+    if (acq_role[c] == ROLE_SAT_UNLOCKED) begin
+      stim[c].cfg1[4:0] = MU_DIVERGE;
+    end
+    board.add_channel(stim[c], global_reset());
+  end
+endfunction
+
+// Every ordered pair of loop modes at 0 Hz along four paths, AUTO to each
+// other mode at plus and minus 130 kHz, then a constellation, rate, step
+// size and gain commit on four more channels at 0 Hz
+function automatic void acq_mode_plan();
+  loop_mode_e paths[4][4] = '{
+      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO_GAIN1},
+      '{LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO},
+      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_TRK},
+      '{LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_TRK, LOOP_ACQ}
+  };
+  loop_mode_e targets[3] = '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO_GAIN1};
+  for (int unsigned p = 0; p < 4; p++) begin
+    acq_role[p] = ROLE_MODE_PATH;
+    acq_start_mode[p] = paths[p][0];
+    for (int unsigned k = 1; k < 4; k++) begin
+      acq_path[p].push_back(paths[p][k]);
+    end
+  end
+  for (int unsigned k = 0; k < 6; k++) begin
+    acq_role[4+k] = ROLE_MODE_PATH;
+    acq_start_mode[4+k] = LOOP_AUTO;
+    acq_path[4+k].push_back(targets[k%3]);
+  end
+  acq_role[10] = ROLE_QAM_COMMIT;
+  acq_role[11] = ROLE_RATE_COMMIT;
+  acq_role[12] = ROLE_MU_COMMIT;
+  acq_role[13] = ROLE_GAIN_COMMIT;
+endfunction
+
+// ==========================================================================
+// Stimulus helpers
+// ==========================================================================
+function automatic void acq_load_tx(input int unsigned channel);
+  int handle;
+  string line;
+  int index_i;
+  int index_q;
+  int levels;
+  handle = $fopen($sformatf("%s/ch%02d_symbols.txt", stim_dir, channel), "r");
+  if (handle == 0) begin
+    fail($sformatf("no transmitted symbols for channel %0d", channel));
+  end
+  levels = stim[channel].constellation == 32 ? 6 : 0;
+  if (levels == 0) begin
+    fail("rotation check written for 32-QAM only");
+  end
+  while ($fgets(
+      line, handle
+  ) != 0) begin
+    if (line.len() == 0 || line[0] == "#") begin
+      continue;
+    end
+    if ($sscanf(line, "%d %d", index_i, index_q) == 2) begin
+      acq_tx_i[channel].push_back(2 * index_i - levels + 1);
+      acq_tx_q[channel].push_back(2 * index_q - levels + 1);
+    end
+  end
+  $fclose(handle);
+endfunction
+
+// Replaces the channel's samples from the next one not yet presented, and
+// returns the first symbol they reach
+function automatic longint unsigned acq_splice(input int unsigned channel);
+  int unsigned first;
+  first = source.next_sample[channel];
+  for (int unsigned k = first; k < stim[channel].samples.size(); k++) begin
+    if (k < acq_alt[channel].samples.size()) begin
+      stim[channel].samples[k] = acq_alt[channel].samples[k];
+    end
+  end
+  return 64'(first / 2);
+endfunction
+
+// ==========================================================================
+// Rotated-tap deposit
+// ==========================================================================
+// The deposit is made in the tick after the channel's retire and before its
+// next pick, into the behavioural context RAM and into the model at the same
+// symbol. The model is first fed exactly to that symbol, and its taps must
+// equal the RAM's, which also checks that the rows were written back.
+function automatic tap_t acq_turn(input tap_t tap, input real degrees);
+  real  c;
+  real  s;
+  real  turned_i;
+  real  turned_q;
+  tap_t result;
+  c = $cos(degrees * 3.14159265358979 / 180.0);
+  s = $sin(degrees * 3.14159265358979 / 180.0);
+  turned_i = real'(tap.i) * c - real'(tap.q) * s;
+  turned_q = real'(tap.i) * s + real'(tap.q) * c;
+  result.i = TAP_W'($rtoi($floor(turned_i + 0.5)));
+  result.q = TAP_W'($rtoi($floor(turned_q + 0.5)));
+  return result;
+endfunction
+
+task automatic acq_deposit_rotation(input int unsigned channel, output longint unsigned index);
+  tap_t model_taps[NUM_TAPS];
+  ctx_row_t row;
+  longint unsigned waits;
+  int unsigned address;
+
+  // Between a retire and the next pick
+  waits = 0;
+  do begin
+    @(tick);
+    waits++;
+    if (waits > 4000) begin
+      fail($sformatf("channel %0d found no gap between retire and pick", channel));
+    end
+  end while (in_flight[channel] || !pick_known[channel]);
+  index = pick_count[channel];
+
+  while (board.model[channel].symbols < index && board.pending[channel].size() != 0) begin
+    board.feed_one(chan_t'(channel));
+  end
+  if (board.model[channel].symbols != index) begin
+    fail($sformatf(
+         "channel %0d model at symbol %0d, deposit due at %0d",
+         channel,
+         board.model[channel].symbols,
+         index
+         ));
+  end
+
+  // The deposit reaches the behavioural RAM only; the macro build has no array
+`ifdef SAL_ASAP7
+  fail("taps deposit needs the behavioural context RAM, not the macro build");
+`endif
+  board.model[channel].read_taps(model_taps);
+  for (int unsigned r = 0; r < NUM_ROWS; r++) begin
+    address = NUM_ROWS * channel + r;
+`ifndef SAL_ASAP7
+    row = dut.u_context.u_context_ram.memory[address];
+`endif
+    for (int unsigned k = 0; k < ROW_TAPS; k++) begin
+      if (row.taps[k] != model_taps[ROW_TAPS*r+k]) begin
+        fail($sformatf(
+             "channel %0d symbol %0d tap %0d: context RAM 0x%09h, model 0x%09h",
+             channel,
+             index,
+             ROW_TAPS * r + k,
+             row.taps[k],
+             model_taps[ROW_TAPS*r+k]
+             ));
+      end
+      model_taps[ROW_TAPS*r+k] = acq_turn(model_taps[ROW_TAPS*r+k], FORCE_DEGREES);
+      row.taps[k] = model_taps[ROW_TAPS*r+k];
+    end
+`ifndef SAL_ASAP7
+    dut.u_context.u_context_ram.memory[address] = row;
+`endif
+  end
+  board.model[channel].write_taps(model_taps);
+  $display("DEPOSIT channel %0d taps turned by %0.0f degrees before symbol %0d, cycle %0d",
+           channel, FORCE_DEGREES, index, cycle);
+endtask
+
+// ==========================================================================
+// Trace analysis
+// ==========================================================================
+// Rotation of the soft output against the transmitted symbols over
+// [first, last], at output lag (output k carries transmitted k - lag)
+function automatic void acq_rotation(input int unsigned channel, input longint unsigned first,
+                                     input longint unsigned last, input int lag,
+                                     output real degrees, output real strength);
+  real sum_i;
+  real sum_q;
+  real power;
+  real reference;
+  longint source_index;
+  int soft_i;
+  int soft_q;
+  sum_i = 0.0;
+  sum_q = 0.0;
+  power = 0.0;
+  reference = 0.0;
+  for (longint unsigned k = first; k <= last && k < 64'(board.trace[channel].size()); k++) begin
+    source_index = longint'(k) - longint'(lag);
+    if (source_index < 0 || source_index >= longint'(acq_tx_i[channel].size())) begin
+      continue;
+    end
+    soft_i = int'(board.trace[channel][k].symbol.soft_i);
+    soft_q = int'(board.trace[channel][k].symbol.soft_q);
+    // soft times the conjugate of the transmitted level
+    sum_i += real'(soft_i * acq_tx_i[channel][source_index] + soft_q * acq_tx_q[channel][source_index]);
+    sum_q += real'(soft_q * acq_tx_i[channel][source_index] - soft_i * acq_tx_q[channel][source_index]);
+    power += real'(soft_i * soft_i + soft_q * soft_q);
+    reference += real'(acq_tx_i[channel][source_index] * acq_tx_i[channel][source_index]
+                       + acq_tx_q[channel][source_index] * acq_tx_q[channel][source_index]);
+  end
+  degrees = $atan2(sum_q, sum_i) * 180.0 / 3.14159265358979;
+  strength = power > 0.0 && reference > 0.0 ?
+      $sqrt((sum_i * sum_i + sum_q * sum_q) / (power * reference)) : 0.0;
+endfunction
+
+// Rotation at the lag of strongest correlation within ALIGN_LAG_MAX, so a
+// shift of the equalizer's centre does not read as a rotation
+function automatic void acq_window_rotation(input int unsigned channel, input longint unsigned last,
+                                            output real degrees, output real strength);
+  real candidate_degrees;
+  real candidate_strength;
+  strength = -1.0;
+  degrees  = 0.0;
+  for (int lag = -ALIGN_LAG_MAX; lag <= ALIGN_LAG_MAX; lag++) begin
+    acq_rotation(channel, last - 255, last, lag, candidate_degrees, candidate_strength);
+    if (candidate_strength > strength) begin
+      strength = candidate_strength;
+      degrees  = candidate_degrees;
+    end
+  end
+endfunction
+
+function automatic real acq_magnitude(input real value);
+  return value < 0.0 ? -value : value;
+endfunction
+
+function automatic real acq_off_grid(input real degrees);
+  return degrees - 90.0 * $floor(degrees / 90.0 + 0.5);
+endfunction
+
+function automatic longint acq_next_declare(input int unsigned channel,
+                                            input longint unsigned from);
+  for (longint unsigned k = from; k < 64'(board.trace[channel].size()); k++) begin
+    if (board.trace[channel][k].declare) begin
+      return longint'(k);
+    end
+  end
+  return -1;
+endfunction
+
+function automatic longint unsigned acq_declares(input int unsigned channel);
+  longint unsigned count;
+  count = 0;
+  foreach (board.trace[channel][k]) begin
+    count += board.trace[channel][k].declare ? 1 : 0;
+  end
+  return count;
+endfunction
+
+function automatic longint unsigned acq_saturations(input int unsigned channel);
+  longint unsigned total;
+  total = 0;
+  foreach (board.trace[channel][k]) begin
+    total += 64'(board.trace[channel][k].sat_count);
+  end
+  return total > COUNTER_MAX ? COUNTER_MAX : total;
+endfunction
+
+// The false state after a forced rotation ends at a declaration or at the
+// end of a 256-symbol window back on the grid with its decision-error power
+// under the lock threshold, and no later window shown locked may be off the
+// grid.
+function automatic void acq_check_rotation(input int unsigned channel);
+  global_cfg_t glb;
+  longint unsigned onset;
+  longint resolved;
+  longint declared;
+  real degrees;
+  real strength;
+  bit shown;
+  string how;
+
+  glb = global_reset();
+  onset = 64'(acq_onset[channel]);
+  declared = acq_next_declare(channel, onset);
+  resolved = declared;
+  how = "declared";
+  foreach (board.trace[channel][k]) begin
+    if (64'(k) < onset + 255 || !board.trace[channel][k].window_end) begin
+      continue;
+    end
+    if (declared >= 0 && longint'(k) >= declared) begin
+      break;
+    end
+    acq_window_rotation(channel, 64'(k), degrees, strength);
+    $display(
+        "WINDOW ch%02d end %0d rotation %0.1f off_grid %0.1f strength %0.2f power %0d lock %0d",
+        channel, k, degrees, acq_off_grid(degrees), strength, board.trace[channel][k].window_pwr,
+        board.trace[channel][k].symbol.lock);
+    if (acq_magnitude(
+            acq_off_grid(degrees)
+        ) <= ROTATION_TOLERANCE &&
+            64'(board.trace[channel][k].window_pwr) <= 4 * 64'(glb.lock_pwr)) begin
+      resolved = longint'(k);
+      how = "back on the grid";
+      break;
+    end
+  end
+
+  if (resolved < 0) begin
+    acq_fail($sformatf("channel %0d: rotated state from symbol %0d never resolved", channel, onset
+             ));
+    return;
+  end
+  $display("MEASURE ch%02d rotated_state onset %0d resolved %0d after %0d symbols, %s", channel,
+           onset, resolved, resolved - longint'(onset), how);
+  if (resolved - longint'(onset) > longint'(DECLARE_LIMIT)) begin
+    acq_fail(
+        $sformatf(
+        "channel %0d: rotated state from symbol %0d resolved only at %0d", channel, onset, resolved
+        ));
+  end
+
+  // No lock shown on a false state afterwards
+  foreach (board.trace[channel][k]) begin
+    if (longint'(k) <= resolved || k < 255 || !board.trace[channel][k].window_end) begin
+      continue;
+    end
+    shown = 1'b0;
+    for (int j = k - 255; j <= k; j++) begin
+      shown |= board.trace[channel][j].symbol.lock;
+    end
+    if (!shown) begin
+      continue;
+    end
+    acq_window_rotation(channel, 64'(k), degrees, strength);
+    if (acq_magnitude(acq_off_grid(degrees)) > ROTATION_TOLERANCE) begin
+      acq_fail($sformatf(
+               "channel %0d shows lock in the window ending at symbol %0d, %0.1f degrees off the grid",
+               channel,
+               k,
+               acq_off_grid(
+                   degrees
+               )
+               ));
+    end
+  end
+endfunction
+
+// ==========================================================================
+// Counters
+// ==========================================================================
+// CNT_DECLARE, CNT_SAT, DECLARED, LOCK, STATUS and the declaration interrupt
+// against the model's own counts, read once the block is idle
+task automatic acq_check_registers();
+  logic [31:0] data;
+  logic [15:0] declared_mask;
+  logic [15:0] lock_mask;
+  chan_state_t state;
+  longint unsigned declares;
+  longint unsigned saturations;
+
+  declared_mask = '0;
+  lock_mask = '0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    declares = acq_declares(c);
+    saturations = acq_saturations(c);
+    declared_mask[c] = declares != 0;
+    state = board.model[c].state();
+    lock_mask[c] = state.locked;
+    apb_read(chan_reg(c, REG_CNT_DECLARE), data);
+    if (64'(data) != (declares > COUNTER_MAX ? COUNTER_MAX : declares)) begin
+      acq_fail($sformatf("CNT_DECLARE of channel %0d reads %0d, model %0d", c, data, declares));
+    end
+    apb_read(chan_reg(c, ACQ_REG_CNT_SAT), data);
+    if (64'(data) != saturations) begin
+      acq_fail($sformatf("CNT_SAT of channel %0d reads %0d, model %0d", c, data, saturations));
+    end
+    apb_read(chan_reg(c, REG_STATUS), data);
+    if (data[STATUS_LOCKED] != state.locked || data[STATUS_TRACKING] != state.tracking) begin
+      acq_fail($sformatf(
+               "STATUS of channel %0d reads 0x%02h, model locked %0d tracking %0d",
+               c,
+               data,
+               state.locked,
+               state.tracking
+               ));
+    end
+    $display("MEASURE ch%02d declarations %0d saturated_components %0d", c, declares, saturations);
+  end
+  apb_read(REG_DECLARED, data);
+  if (data[15:0] != declared_mask) begin
+    acq_fail($sformatf("DECLARED reads 0x%04h, model 0x%04h", data[15:0], declared_mask));
+  end
+  apb_read(REG_LOCK, data);
+  if (data[15:0] != lock_mask) begin
+    acq_fail($sformatf("LOCK reads 0x%04h, model 0x%04h", data[15:0], lock_mask));
+  end
+  apb_read(REG_IRQ_STATUS, data);
+  if (data[IRQ_DECLARE] != (declared_mask != '0)) begin
+    acq_fail($sformatf("IRQ_STATUS reads 0x%02h with DECLARED 0x%04h", data, declared_mask));
+  end
+  if (irq !== (declared_mask != '0)) begin
+    acq_fail($sformatf("irq is %b with only the declaration interrupt enabled", irq));
+  end
+endtask
+
+// ==========================================================================
+// Lock times
+// ==========================================================================
+function automatic void acq_print_locks(output int unsigned locked, output longint worst,
+                                        output longint median);
+  longint times[$];
+  locked = 0;
+  worst  = -1;
+  median = -1;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    if (acq_first_lock[c] >= 0 && acq_first_lock[c] < longint'(ACQ_LOCK_LIMIT)) begin
+      locked++;
+      $display("MEASURE ch%02d lock_symbol %0d cfo_hz %s declarations %0d", c, acq_first_lock[c],
+               acq_header(c, "cfo_hz"), acq_declares(c));
+    end else begin
+      $display(
+          "MEASURE ch%02d lock_symbol miss (first lock %0d, %0d symbols) cfo_hz %s declarations %0d",
+          c, acq_first_lock[c], acq_beats[c], acq_header(c, "cfo_hz"), acq_declares(c));
+    end
+    times.push_back(
+        acq_first_lock[c] >= 0 && acq_first_lock[c] < longint'(ACQ_LOCK_LIMIT) ?
+                    acq_first_lock[c] : -1);
+  end
+
+  // A miss sorts after every lock, so the median is a miss when half missed
+  times.sort() with (item < 0 ? longint'(ACQ_LOCK_LIMIT) : item);
+  foreach (times[k]) begin
+    if (times[k] > worst) begin
+      worst = times[k];
+    end
+  end
+  if (times.size() != 0) begin
+    median = times[times.size()/2];
+  end
+endfunction
+
+function automatic string acq_header(input int unsigned channel, input string key);
+  int handle;
+  string line;
+  string name;
+  string text;
+  string value;
+  handle = $fopen($sformatf("%s/ch%02d_samples.hex", stim_dir, channel), "r");
+  value  = "?";
+  if (handle == 0) begin
+    return value;
+  end
+  while ($fgets(
+      line, handle
+  ) != 0 && line.len() > 0 && line[0] == "#") begin
+    if ($sscanf(line, "# %s %s", name, text) == 2 && name == key) begin
+      value = text;
+      break;
+    end
+  end
+  $fclose(handle);
+  return value;
+endfunction
+
+// ==========================================================================
+// Sequences
+// ==========================================================================
+task automatic acq_start();
+  apb_write(REG_IRQ_ENABLE, 32'(1) << IRQ_DECLARE);
+  source.start();
+endtask
+
+task automatic acq_finish();
+  drain_quiet();
+  board.close_dumps();
+  acq_check_registers();
+  print_measurements();
+endtask
+
+task automatic test_acquire();
+  int unsigned locked;
+  longint worst;
+  longint median;
+  int unsigned channels;
+
+  acq_start();
+  acq_finish();
+  acq_print_locks(locked, worst, median);
+  channels = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    channels += stim[c] != null ? 1 : 0;
+  end
+  $display("MEASURE locked_within_%0d %0d of %0d", ACQ_LOCK_LIMIT, locked, channels);
+  $display("MEASURE lock_symbol_worst_of_locked %0d", worst);
+  if (median < 0) begin
+    $display("MEASURE lock_symbol_median miss");
+  end else begin
+    $display("MEASURE lock_symbol_median %0d", median);
+  end
+  if (test_name == "acquire" && locked < ACQ_SHORT_LOCKS) begin
+    acq_fail($sformatf(
+             "only %0d channels locked within %0d symbols, %0d needed",
+             locked,
+             ACQ_LOCK_LIMIT,
+             ACQ_SHORT_LOCKS
+             ));
+  end
+  if (test_name == "acquire16" && locked < channels) begin
+    $display("MISS %0d of %0d channels did not lock within %0d symbols", channels - locked,
+             channels, ACQ_LOCK_LIMIT);
+  end
+endtask
+
+// Commits one changed shadow set for a channel and returns the symbol that
+// applies it
+task automatic acq_commit(input int unsigned channel, input logic [31:0] cfg0,
+                          input logic [31:0] cfg1, input logic [31:0] cfg2,
+                          output longint unsigned applied);
+  logic [31:0] words[3];
+  words = '{cfg0, cfg1, cfg2};
+  apb_write(chan_reg(channel, REG_CFG0), cfg0);
+  apb_write(chan_reg(channel, REG_CFG1), cfg1);
+  apb_write(chan_reg(channel, REG_CFG2), cfg2);
+  @(tick);
+  commit_tracked(channel, words, 1'b0, applied);
+  stim[channel].cfg0 = cfg0;
+  stim[channel].cfg1 = cfg1;
+  stim[channel].cfg2 = cfg2;
+  acq_commit_at[channel].push_back(applied);
+endtask
+
+task automatic test_false_lock();
+  bit done[NUM_CHANNELS];
+  bit pending;
+  longint unsigned index;
+  longint unsigned applied;
+  string alt_dir;
+  logic [31:0] cfg1;
+
+  if (!$value$plusargs("stim_alt=%s", alt_dir)) begin
+    fail("false_lock needs +stim_alt with the spliced streams");
+  end
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    done[c] = 1'b1;
+    if (acq_role[c] inside {ROLE_NOISE, ROLE_QAM_SPLICE}) begin
+      acq_alt[c] = new(c);
+      if (!acq_alt[c].load($sformatf("%s/ch%02d_samples.hex", alt_dir, c))) begin
+        fail($sformatf("no spliced stream for channel %0d", c));
+      end
+    end
+    if (acq_role[c] inside {ROLE_NOISE, ROLE_QAM_SPLICE, ROLE_ROTATE_LOCKED, ROLE_SAT_LOCKED}) begin
+      done[c] = 1'b0;
+    end
+    if (acq_role[c] == ROLE_ROTATE_LOCKED) begin
+      acq_load_tx(c);
+    end
+    if (acq_role[c] == ROLE_SAT_UNLOCKED) begin
+      acq_onset[c] = longint'(global_reset().eq_hold);
+    end
+  end
+
+  // Each event once its channel has shown lock for a while
+  acq_start();
+  do begin
+    @(tick);
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (done[c]) begin
+        continue;
+      end
+      pending = 1'b1;
+      if (!source.remaining(c)) begin
+        acq_fail(
+            $sformatf(
+            "channel %0d (%s) never held lock for %0d symbols", c, acq_role[c].name(), LOCK_SETTLE
+            ));
+        done[c] = 1'b1;
+        continue;
+      end
+      if (!acq_settled(c)) begin
+        continue;
+      end
+      case (acq_role[c])
+        ROLE_NOISE, ROLE_QAM_SPLICE: begin
+          acq_onset[c] = longint'(acq_splice(c));
+          $display("SPLICE channel %0d %s from symbol %0d", c, acq_role[c].name(), acq_onset[c]);
+        end
+        ROLE_ROTATE_LOCKED: begin
+          acq_deposit_rotation(c, index);
+          acq_onset[c] = longint'(index);
+        end
+        default: begin
+          cfg1 = stim[c].cfg1;
+          cfg1[12:8] = MU_DIVERGE;
+          acq_commit(c, stim[c].cfg0, cfg1, stim[c].cfg2, applied);
+          acq_onset[c] = longint'(applied);
+          $display("COMMIT channel %0d mu_trk %0d at symbol %0d", c, MU_DIVERGE, applied);
+        end
+      endcase
+      done[c] = 1'b1;
+    end
+  end while (pending);
+  acq_finish();
+
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    case (acq_role[c])
+      ROLE_NOISE, ROLE_QAM_SPLICE, ROLE_SAT_LOCKED, ROLE_SAT_UNLOCKED: acq_check_declared(c);
+      ROLE_ROTATE_LOCKED: acq_check_rotation(c);
+      default: ;
+    endcase
+  end
+endtask
+
+function automatic void acq_check_declared(input int unsigned channel);
+  longint declared;
+  if (acq_onset[channel] < 0) begin
+    return;
+  end
+  declared = acq_next_declare(channel, 64'(acq_onset[channel]));
+  if (declared < 0) begin
+    acq_fail($sformatf(
+             "channel %0d (%s): no declaration after symbol %0d",
+             channel,
+             acq_role[channel].name(),
+             acq_onset[channel]
+             ));
+    return;
+  end
+  $display("MEASURE ch%02d %s onset %0d declared %0d after %0d symbols", channel,
+           acq_role[channel].name(), acq_onset[channel], declared, declared - acq_onset[channel]);
+  if (declared - acq_onset[channel] > longint'(DECLARE_LIMIT)) begin
+    acq_fail($sformatf(
+             "channel %0d (%s): declared %0d symbols after onset",
+             channel,
+             acq_role[channel].name(),
+             declared - acq_onset[channel]
+             ));
+  end
+endfunction
+
+task automatic test_false_acq();
+  bit done[NUM_CHANNELS];
+  bit pending;
+  longint unsigned index;
+
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    done[c] = acq_role[c] != ROLE_ROTATE_ACQ;
+    if (!done[c]) begin
+      acq_load_tx(c);
+    end
+  end
+  acq_start();
+  do begin
+    @(tick);
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (done[c]) begin
+        continue;
+      end
+      pending = 1'b1;
+      if (pick_count[c] >= FORCE_SYMBOL) begin
+        acq_deposit_rotation(c, index);
+        acq_onset[c] = longint'(index);
+        if (acq_first_lock[c] >= 0) begin
+          $display("NOTE channel %0d had locked at symbol %0d, before the forced state", c,
+                   acq_first_lock[c]);
+        end
+        done[c] = 1'b1;
+      end
+    end
+  end while (pending);
+  acq_finish();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (acq_role[c] == ROLE_ROTATE_ACQ) begin
+      $display("OUTCOME channel %0d %s: forced at %0d, first lock %0d, declarations at %s", c,
+               acq_start_mode[c].name(), acq_onset[c], acq_first_lock[c], acq_declare_list(c));
+      acq_check_rotation(c);
+    end
+  end
+endtask
+
+function automatic string acq_declare_list(input int unsigned channel);
+  string text;
+  text = "";
+  foreach (board.trace[channel][k]) begin
+    if (board.trace[channel][k].declare) begin
+      text = {text, $sformatf(" %0d", k)};
+    end
+  end
+  return text.len() == 0 ? " none" : text;
+endfunction
+
+// ==========================================================================
+// Mode changes
+// ==========================================================================
+// A channel steps through its path once it has held lock in its present
+// mode. Every commit must give one reacquire at its pick, or none for a
+// commit that changes neither loop mode nor constellation, and no
+// declaration before the channel locks again or QUIET_SPAN symbols pass.
+task automatic test_mode_change();
+  bit done[NUM_CHANNELS];
+  bit pending;
+  longint unsigned applied;
+  logic [31:0] cfg0;
+  logic [31:0] cfg1;
+  logic [31:0] cfg2;
+
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    done[c] = acq_role[c] inside {ROLE_NONE, ROLE_BYSTANDER};
+    if (!done[c]) begin
+      acq_load_tx(c);
+    end
+  end
+  acq_start();
+  do begin
+    @(tick);
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (done[c]) begin
+        continue;
+      end
+      pending = 1'b1;
+      if (!source.remaining(c)) begin
+        acq_fail($sformatf(
+                 "channel %0d (%s) in %s did not hold lock for %0d symbols",
+                 c,
+                 acq_role[c].name(),
+                 loop_mode_e'(stim[c].cfg0[21:20]),
+                 LOCK_SETTLE
+                 ));
+        done[c] = 1'b1;
+        continue;
+      end
+      if (!acq_settled(c)) begin
+        continue;
+      end
+      if (acq_commit_at[c].size() != 0
+            && acq_beats[c] < acq_commit_at[c][acq_commit_at[c].size()-1] + LOCK_SETTLE) begin
+        continue;
+      end
+      cfg0 = stim[c].cfg0;
+      cfg1 = stim[c].cfg1;
+      cfg2 = stim[c].cfg2;
+      case (acq_role[c])
+        ROLE_MODE_PATH:   cfg0[21:20] = 2'(acq_path[c].pop_front());
+        ROLE_QAM_COMMIT:  cfg0[18:16] = 3'(QAM64);
+        ROLE_RATE_COMMIT: cfg0[15:0] = rate_code_of(5.2e6);
+        ROLE_MU_COMMIT: begin
+          cfg1[4:0]  = cfg1[4:0] + 5'd1;
+          cfg1[12:8] = cfg1[12:8] - 5'd1;
+        end
+        default: begin
+          cfg2[3:0]   = cfg2[3:0] + 4'd1;
+          cfg2[12:8]  = cfg2[12:8] + 5'd1;
+          cfg2[19:16] = cfg2[19:16] + 4'd1;
+          cfg2[28:24] = cfg2[28:24] + 5'd1;
+        end
+      endcase
+      acq_commit(c, cfg0, cfg1, cfg2, applied);
+      $display("COMMIT channel %0d %s CFG 0x%08h 0x%08h 0x%08h at symbol %0d", c,
+               acq_role[c].name(), cfg0, cfg1, cfg2, applied);
+      if (acq_role[c] != ROLE_MODE_PATH || acq_path[c].size() == 0) begin
+        done[c] = 1'b1;
+      end
+    end
+  end while (pending);
+  acq_finish();
+
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    foreach (acq_commit_at[c][k]) begin
+      acq_check_commit(
+          c, acq_commit_at[c][k],
+          k + 1 < acq_commit_at[c].size() ? acq_commit_at[c][k+1] : 64'(board.trace[c].size()));
+    end
+  end
+endtask
+
+// The second 256-symbol window after a lock must sit on the grid
+function automatic void acq_check_true_lock(input int unsigned channel, input longint unsigned last,
+                                            input string name);
+  real degrees;
+  real strength;
+  acq_window_rotation(channel, last, degrees, strength);
+  $display("MEASURE ch%02d window_end %0d rotation %0.1f off_grid %0.1f strength %0.2f", channel,
+           last, degrees, acq_off_grid(degrees), strength);
+  if (acq_magnitude(acq_off_grid(degrees)) > ROTATION_TOLERANCE) begin
+    acq_fail(
+        $sformatf(
+        "%s: locked %0.1f degrees off the grid at symbol %0d", name, acq_off_grid(degrees), last));
+  end
+endfunction
+
+function automatic void acq_check_commit(input int unsigned channel, input longint unsigned applied,
+                                         input longint unsigned next);
+  bit reacquire;
+  bit reacquire_due;
+  longint unsigned inits;
+  longint unsigned relock;
+  longint unsigned span_end;
+  longint declared;
+  string name;
+
+  // A declaration after the quiet span may restart the channel again
+  reacquire_due = acq_role[channel] inside {ROLE_MODE_PATH, ROLE_QAM_COMMIT};
+  relock = 0;
+  for (longint unsigned k = applied + 1; k < next && relock == 0; k++) begin
+    if (board.trace[channel][k].symbol.lock) begin
+      relock = k;
+    end
+  end
+  declared = acq_next_declare(channel, applied);
+  span_end = next;
+  if (declared >= 0 && 64'(declared) < span_end) begin
+    span_end = 64'(declared) + 1;
+  end
+  inits = 0;
+  reacquire = 1'b0;
+  for (longint unsigned k = applied; k < span_end; k++) begin
+    if (board.trace[channel][k].init != INIT_NONE) begin
+      inits++;
+      reacquire |= board.trace[channel][k].init == INIT_REACQ && k == applied;
+    end
+  end
+
+  name = $sformatf("channel %0d (%s) commit at symbol %0d", channel, acq_role[channel].name(),
+                   applied);
+  if (reacquire_due && (inits != 1 || !reacquire)) begin
+    acq_fail($sformatf("%s: %0d initializations, one reacquire at the pick expected", name, inits));
+  end
+  if (!reacquire_due && inits != 0) begin
+    acq_fail($sformatf("%s: %0d initializations, none expected", name, inits));
+  end
+  if (!reacquire_due) begin
+    for (longint unsigned k = applied; k < next; k++) begin
+      if (!board.trace[channel][k].symbol.lock) begin
+        acq_fail($sformatf("%s: lock lost at symbol %0d", name, k));
+        break;
+      end
+    end
+  end
+  if (declared >= 0 && 64'(declared) < next
+      && 64'(declared) < (relock != 0 ? relock : applied + QUIET_SPAN)) begin
+    acq_fail($sformatf("%s: declaration at symbol %0d", name, declared));
+  end
+  $display("MEASURE ch%02d commit %0d initializations %0d relock %0d next_declaration %0d",
+           channel, applied, inits, relock, declared);
+  if (relock != 0 && relock + 511 < next) begin
+    acq_check_true_lock(channel, relock + 511, name);
+  end
+endfunction
+
+// ==========================================================================
+// Paper mode
+// ==========================================================================
+// In ACQ the phase accumulator is the running sum of detector outputs, so
+// every symbol's theta must be the previous one plus eps as a 24-bit angle,
+// from zero at every initialization. Each symbol's flags, eps and theta are
+// written to paper_chNN.txt for comparison with the floating-point model.
+task automatic test_paper();
+  int handle;
+  logic [PHASE_W-1:0] sum;
+  longint unsigned breaks;
+  sal_model_pkg::sal_eng_result_t result;
+
+  acq_start();
+  acq_finish();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    handle = $fopen($sformatf("%s/paper_ch%02d.txt", out_dir, c), "w");
+    if (handle == 0) begin
+      fail("cannot write the paper-mode trace");
+    end
+    $fdisplay(handle, "# symbol flag_i flag_q eps theta lock");
+    breaks = 0;
+    sum = '0;
+    foreach (board.trace[c][k]) begin
+      result = board.trace[c][k];
+      if (result.init != INIT_NONE) begin
+        sum = '0;
+      end
+      if (result.theta_before != sum) begin
+        if (breaks < 5) begin
+          acq_fail($sformatf(
+                   "channel %0d symbol %0d: theta 0x%06h, running sum of eps 0x%06h",
+                   c,
+                   k,
+                   result.theta_before,
+                   sum
+                   ));
+        end
+        breaks++;
+      end
+      sum = PHASE_W'(sum + PHASE_W'(longint'(result.eps) * 256));
+      if (result.theta_after != sum) begin
+        acq_fail($sformatf(
+                 "channel %0d symbol %0d: theta after 0x%06h, expected 0x%06h",
+                 c,
+                 k,
+                 result.theta_after,
+                 sum
+                 ));
+        sum = result.theta_after;
+      end
+      $fdisplay(handle, "%0d %0d %0d %0d %0d %0d", k, result.flags[0], result.flags[1], result.eps,
+                result.theta_before, result.symbol.lock);
+    end
+    $fclose(handle);
+    $display("MEASURE ch%02d paper_symbols %0d running_sum_breaks %0d first_lock %0d", c,
+             board.trace[c].size(), breaks, acq_first_lock[c]);
+  end
+endtask
+
+// ==========================================================================
+// Symbol error rate
+// ==========================================================================
+// Errors are counted from SER_SKIP symbols after the last lock that no loss
+// follows, on decisions sliced from the soft output, with the output lag
+// and quarter turn found by correlation over the first 1,024 of them.
+localparam longint unsigned SER_SKIP = 256;
+localparam longint unsigned SER_ALIGN = 1024;
+localparam real SOFT_SCALE = 16.0;
+
+function automatic int acq_level(input int value, input int levels, input real grid);
+  int level;
+  level = 2 * $rtoi($floor(real'(value) * SOFT_SCALE / (2.0 * grid))) + 1;
+  if (level > levels - 1) begin
+    level = levels - 1;
+  end
+  if (level < 1 - levels) begin
+    level = 1 - levels;
+  end
+  return level;
+endfunction
+
+function automatic void acq_count_errors(
+    input int unsigned channel, output longint unsigned symbols, output longint unsigned errors);
+  longint unsigned start;
+  longint source_index;
+  int best_lag;
+  int quarter;
+  int level_i;
+  int level_q;
+  int turned_i;
+  int turned_q;
+  real degrees;
+  real strength;
+  real best;
+
+  symbols = 0;
+  errors  = 0;
+  if (acq_rises[channel].size() == 0 || acq_falls[channel].size() != 0
+      && acq_falls[channel][acq_falls[channel].size()-1] > acq_rises[channel][acq_rises[channel].size()-1]) begin
+    $display("MEASURE ch%02d ser no final lock", channel);
+    return;
+  end
+  start = acq_rises[channel][acq_rises[channel].size()-1] + SER_SKIP;
+  if (start + SER_ALIGN > 64'(board.trace[channel].size())) begin
+    $display("MEASURE ch%02d ser final lock too late", channel);
+    return;
+  end
+
+  best = -1.0;
+  best_lag = 0;
+  quarter = 0;
+  for (int lag = -ALIGN_LAG_MAX; lag <= ALIGN_LAG_MAX; lag++) begin
+    acq_rotation(channel, start, start + SER_ALIGN - 1, lag, degrees, strength);
+    if (strength > best) begin
+      best = strength;
+      best_lag = lag;
+      quarter = $rtoi($floor(degrees / 90.0 + 0.5));
+    end
+  end
+  quarter = ((quarter % 4) + 4) % 4;
+
+  for (longint unsigned k = start; k < 64'(board.trace[channel].size()); k++) begin
+    source_index = longint'(k) - longint'(best_lag);
+    if (source_index < 0 || source_index >= longint'(acq_tx_i[channel].size())) begin
+      continue;
+    end
+    level_i = acq_level(int'(board.trace[channel][k].symbol.soft_i), 6, 2024.0);
+    level_q = acq_level(int'(board.trace[channel][k].symbol.soft_q), 6, 2024.0);
+    case (quarter)
+      1: begin
+        turned_i = level_q;
+        turned_q = -level_i;
+      end
+      2: begin
+        turned_i = -level_i;
+        turned_q = -level_q;
+      end
+      3: begin
+        turned_i = -level_q;
+        turned_q = level_i;
+      end
+      default: begin
+        turned_i = level_i;
+        turned_q = level_q;
+      end
+    endcase
+    symbols++;
+    if (turned_i != acq_tx_i[channel][source_index] || turned_q != acq_tx_q[channel][source_index]) begin
+      errors++;
+    end
+  end
+  $display("MEASURE ch%02d ser_from %0d lag %0d quarter %0d symbols %0d errors %0d", channel,
+           start, best_lag, quarter, symbols, errors);
+endfunction
+
+task automatic test_ser();
+  longint unsigned symbols;
+  longint unsigned errors;
+  longint unsigned total_symbols;
+  longint unsigned total_errors;
+
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] != null) begin
+      acq_load_tx(c);
+    end
+  end
+  acq_start();
+  acq_finish();
+  total_symbols = 0;
+  total_errors  = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] != null) begin
+      acq_count_errors(c, symbols, errors);
+      total_symbols += symbols;
+      total_errors += errors;
+    end
+  end
+  $display("MEASURE ser_symbols %0d ser_errors %0d ser %0.6f", total_symbols, total_errors,
+           total_symbols != 0 ? real'(total_errors) / real'(total_symbols) : 1.0);
+endtask
+
+task automatic acq_test(output bit handled);
+  handled = 1'b1;
+  case (test_name)
+    "acquire", "acquire16": test_acquire();
+    "false_lock": test_false_lock();
+    "false_acq": test_false_acq();
+    "mode_change": test_mode_change();
+    "paper": test_paper();
+    "ser": test_ser();
+    default: handled = 1'b0;
+  endcase
+  if (handled && acq_failures != 0) begin
+    fail($sformatf("%0d acquisition checks failed", acq_failures));
+  end
+endtask
+/* verilator lint_on UNUSEDSIGNAL */

@@ -23,11 +23,14 @@ package sal_tb_pkg;
   localparam logic [11:0] REG_CHAN_RESET = 12'h008;
   localparam logic [11:0] REG_COMMIT = 12'h010;
   localparam logic [11:0] REG_PENDING = 12'h014;
+  localparam logic [11:0] REG_LOCK = 12'h018;
   localparam logic [11:0] REG_BLOCKED = 12'h01C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
   localparam logic [11:0] REG_OVF_FLAGS = 12'h028;
   localparam logic [11:0] REG_ADMIT_ERR = 12'h02C;
   localparam logic [11:0] REG_PART_ERR = 12'h030;
+  localparam logic [11:0] REG_DECLARED = 12'h034;
   localparam logic [11:0] REG_SYMBOLS = 12'h500;
   localparam logic [11:0] REG_APPLIED = 12'h504;
   localparam logic [11:0] REG_CHAN_BASE = 12'h100;
@@ -41,17 +44,21 @@ package sal_tb_pkg;
   localparam logic [11:0] REG_CNT_OVERFLOW = 12'h20;
   localparam logic [11:0] REG_CNT_DISCARD = 12'h24;
   localparam logic [11:0] REG_CNT_DROP = 12'h28;
+  localparam logic [11:0] REG_CNT_DECLARE = 12'h2C;
   localparam logic [11:0] REG_STATUS = 12'h3C;
 
   localparam int unsigned IRQ_OVERFLOW = 0;
+  localparam int unsigned IRQ_DECLARE = 3;
   localparam int unsigned IRQ_BLOCKED = 4;
+  localparam int unsigned STATUS_LOCKED = 1;
   localparam int unsigned STATUS_BLOCKED = 2;
+  localparam int unsigned STATUS_TRACKING = 5;
 
   localparam logic [31:0] ID_VALUE = 32'h5A1D_0100;
-  localparam logic [31:0] CFG0_RESET = 32'h0121_0000;
-  localparam logic [31:0] CFG1_RESET = 32'h0600_100E;
-  localparam logic [31:0] CFG2_RESET = 32'h0000_0802;
-  localparam logic [31:0] FRONT_RESET = 32'h0010_080E;
+  localparam logic [31:0] CFG0_RESET = RESET_CFG0;
+  localparam logic [31:0] CFG1_RESET = RESET_CFG1;
+  localparam logic [31:0] CFG2_RESET = RESET_CFG2;
+  localparam logic [31:0] FRONT_RESET = RESET_FRONT;
   localparam int unsigned PART_SIZE_RESET = 128;
 
   localparam int unsigned SINK_PLACES = 4;
@@ -72,18 +79,7 @@ package sal_tb_pkg;
   // Shadow register words to the configuration the channel applies
   function automatic chan_cfg_t decode_cfg(input logic [31:0] cfg0, input logic [31:0] cfg1,
                                            input logic [31:0] cfg2);
-    chan_cfg_t cfg;
-    cfg.rate = cfg0[15:0];
-    cfg.qam = qam_e'(cfg0[18:16]);
-    cfg.loop_mode = loop_mode_e'(cfg0[21:20]);
-    cfg.auto_reacq = cfg0[24];
-    cfg.mu_acq = cfg1[4:0];
-    cfg.mu_trk = cfg1[12:8];
-    cfg.leak = cfg1[19:16];
-    cfg.ref_tap = cfg1[24+:TAP_IDX_W];
-    cfg.loop_kp = cfg2[3:0];
-    cfg.loop_ki = cfg2[12:8];
-    return cfg;
+    return model_decode_cfg(cfg0, cfg1, cfg2);
   endfunction
 
   function automatic logic [RATE_W-1:0] rate_code_of(input real symbol_rate_hz);
@@ -91,17 +87,7 @@ package sal_tb_pkg;
   endfunction
 
   function automatic global_cfg_t global_reset();
-    global_cfg_t glb;
-    glb.agc_target = AGC_TARGET_W'(320000);
-    glb.lock_var = 24'd2048;
-    glb.unlock_var = 26'd32768;
-    glb.lock_pwr = 28'd65536;
-    glb.unlock_pwr = 30'd1048576;
-    glb.plateau_shift = 4'd4;
-    glb.sat_limit = 16'd64;
-    glb.acq_timeout = 8'h20;
-    glb.block_timeout = 16'd1024;
-    return glb;
+    return model_reset_global();
   endfunction
 
   // ==========================================================================
@@ -379,10 +365,11 @@ package sal_tb_pkg;
   // ==========================================================================
   // Sink (FEC bank)
   // ==========================================================================
-  // Each channel has SINK_PLACES places, each free, granted to the block as a
-  // credit, or holding a symbol. Symbols are consumed at random times, and a
-  // consumer can stall for a while to throttle the credits. A channel's
-  // credits can be withheld, and its consumer slowed to a rate per mille.
+  // Each channel has SINK_PLACES places unless a test sets another count, each
+  // free, granted to the block as a credit, or holding a symbol. Symbols are
+  // consumed at random times, and a consumer can stall for a while to throttle
+  // the credits. A channel's credits can be withheld, and its consumer slowed
+  // to a rate per mille.
   class sal_sink;
 
     sal_random rng;
@@ -393,6 +380,7 @@ package sal_tb_pkg;
     int unsigned stall_max;
     int unsigned credit_gap_percent;
 
+    int unsigned places[NUM_CHANNELS];
     int unsigned free_places[NUM_CHANNELS];
     int unsigned granted[NUM_CHANNELS];
     int unsigned occupied[NUM_CHANNELS];
@@ -428,6 +416,7 @@ package sal_tb_pkg;
       stalls = 0;
       no_credit_max = 0;
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        places[c] = SINK_PLACES;
         free_places[c] = SINK_PLACES;
         granted[c] = 0;
         occupied[c] = 0;
@@ -447,7 +436,7 @@ package sal_tb_pkg;
         offering = 1'b0;
         for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
           granted[c] = 0;
-          free_places[c] = SINK_PLACES - occupied[c];
+          free_places[c] = places[c] - occupied[c];
         end
       end
     endfunction
@@ -581,6 +570,10 @@ package sal_tb_pkg;
     longint unsigned latency_max[NUM_CHANNELS];
     longint unsigned latency_sum[NUM_CHANNELS];
 
+    // Model results kept for the channels a test inspects
+    bit trace_on[NUM_CHANNELS];
+    sal_eng_result_t trace[NUM_CHANNELS][$];
+
     function new(input string new_test_name, input int unsigned new_seed, input sal_sink new_sink);
       test_name = new_test_name;
       seed = new_seed;
@@ -605,6 +598,7 @@ package sal_tb_pkg;
         backlog_max[c] = 0;
         latency_max[c] = 0;
         latency_sum[c] = 0;
+        trace_on[c] = 1'b0;
       end
     endfunction
 
@@ -662,6 +656,9 @@ package sal_tb_pkg;
       q = int'($signed(sample.data[31:16]));
       model[channel].push_sample(i, q, results);
       foreach (results[k]) begin
+        if (trace_on[channel]) begin
+          trace[channel].push_back(results[k]);
+        end
         entry.symbol = results[k].symbol;
         entry.index  = model[channel].symbols - 64'(results.size()) + 64'(k);
         entry.cycle  = sample.cycle;

@@ -1771,6 +1771,7 @@ module tb_sal_demod;
       stim_dir = {"build/stim/", case_name};
     end
     load_stimulus();
+    acq_configure();
 
     reset_block();
     enable_channels();

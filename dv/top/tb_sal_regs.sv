@@ -2253,6 +2253,283 @@ module tb_sal_regs;
   endtask
 
   // ==========================================================================
+  // regs_race
+  // ==========================================================================
+  // A dropped sample sets OVF_FLAGS, IRQ_STATUS bit 0 and CNT_OVERFLOW, and a
+  // sample for a disabled channel counts in CNT_DISCARD. A W1C or clearing
+  // write completes at a swept offset from the sample's transfer cycle. The
+  // partition of the race channel is kept full by short bursts,
+  // and the channel's rate credit only allows a pick every 600 cycles or so.
+  // A pick between a burst and the race sample may free a place, so the
+  // sample is checked to have been dropped and the trial is repeated if not.
+  localparam int unsigned RACE_CHANNEL = 6;
+  localparam int unsigned RACE_IDLE_CHANNEL = 11;
+  localparam int RACE_FIRST = -3;
+  localparam int RACE_LAST = 2;
+  localparam int unsigned RACE_FILL = 40;
+  localparam int unsigned RACE_TOP_UP = 6;
+  localparam int unsigned RACE_SETTLE = 30;
+  localparam int unsigned RACE_RETRIES = 6;
+
+  typedef enum int unsigned {
+    RACE_OVF_FLAGS,
+    RACE_IRQ_STATUS,
+    RACE_CNT_OVERFLOW,
+    RACE_CNT_DISCARD
+  } race_e;
+
+  function automatic string race_name(input race_e target);
+    case (target)
+      RACE_OVF_FLAGS: return "OVF_FLAGS";
+      RACE_IRQ_STATUS: return "IRQ_STATUS";
+      RACE_CNT_OVERFLOW: return "CNT_OVERFLOW";
+      default: return "CNT_DISCARD";
+    endcase
+  endfunction
+
+  // Starts at the next rising edge, cycle first. The write's setup phase is
+  // in cycle first + 3, so it completes in cycle first + 5, and the forced
+  // sample transfers in cycle first + 5 + offset.
+  task automatic race_write(
+      input logic [11:0] address, input logic [31:0] data, input int unsigned channel,
+      input int offset, output longint unsigned write_cycle, output longint unsigned sample_cycle);
+    @(posedge clk);
+    write_cycle = NEVER;
+    for (int k = 0; k < 8; k++) begin
+      if (k == 3) begin
+        psel    <= 1'b1;
+        penable <= 1'b0;
+        pwrite  <= 1'b1;
+        paddr   <= address;
+        pwdata  <= data;
+        pstrb   <= 4'hF;
+      end
+      if (k == 4) begin
+        penable <= 1'b1;
+      end
+      if (k == 6) begin
+        psel    <= 1'b0;
+        penable <= 1'b0;
+      end
+      if (k == 4 + offset) begin
+        force_sample_dest = chan_t'(channel);
+        force_sample_data = noise_sample();
+        force_sample = 1'b1;
+      end
+      @(negedge clk);
+      if (k == 5) begin
+        write_cycle = cycle_now();
+        if (pready !== 1'b1 || pslverr !== 1'b0) begin
+          error($sformatf(
+                "race write to %s: pready %b pslverr %b in its completion cycle",
+                reg_name(
+                    address
+                ),
+                pready,
+                pslverr
+                ));
+        end
+      end
+      @(posedge clk);
+    end
+    sample_cycle = force_sample ? NEVER : force_sample_cycle;
+    if (write_cycle == NEVER || sample_cycle != write_cycle + 64'(offset)) begin
+      error($sformatf(
+            "race on %s: write completed in cycle %0d, sample in cycle %0d, offset %0d",
+            reg_name(
+                address
+            ),
+            write_cycle,
+            sample_cycle,
+            offset
+            ));
+    end
+  endtask
+
+  task automatic race_top_up();
+    logic [31:0] samples[$];
+    noise_block(RACE_TOP_UP, samples);
+    feed(RACE_CHANNEL, samples, PACE_ONE);
+    wait_source(RACE_CHANNEL);
+    wait_cycles(RACE_SETTLE);
+  endtask
+
+  // One trial: returns the register's bit or whether the counter reads 1,
+  // and whether the race sample was dropped as intended
+  task automatic race_trial(input race_e target, input int offset, output bit result,
+                            output bit valid);
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    logic [31:0] flags;
+    longint unsigned write_cycle;
+    longint unsigned sample_cycle;
+    logic [31:0] ovf_bit;
+
+    ovf_bit = 32'h1 << RACE_CHANNEL;
+    case (target)
+      RACE_OVF_FLAGS, RACE_IRQ_STATUS: begin
+        address = target == RACE_OVF_FLAGS ? REG_OVF_FLAGS : REG_IRQ_STATUS;
+        data = target == RACE_OVF_FLAGS ? ovf_bit : 32'h1 << IRQ_OVERFLOW;
+        race_top_up();
+        reg_expect_masked(address, data, data, {race_name(target), " set before the race"});
+        reg_read(chan_reg(RACE_CHANNEL, REG_CNT_OVERFLOW), count_before);
+        race_write(address, data, RACE_CHANNEL, offset, write_cycle, sample_cycle);
+        wait_cycles(RACE_SETTLE);
+        reg_read(chan_reg(RACE_CHANNEL, REG_CNT_OVERFLOW), count_after);
+        valid = count_after == count_before + 1;
+        reg_read(address, flags);
+        result = (flags & data) != 0;
+      end
+      RACE_CNT_OVERFLOW: begin
+        address = chan_reg(RACE_CHANNEL, REG_CNT_OVERFLOW);
+        race_top_up();
+        reg_write(REG_OVF_FLAGS, ovf_bit);
+        reg_read(address, count_before);
+        if (count_before == 0) begin
+          error("CNT_OVERFLOW reads 0 after a burst into a full partition");
+        end
+        race_write(address, '0, RACE_CHANNEL, offset, write_cycle, sample_cycle);
+        wait_cycles(RACE_SETTLE);
+        reg_read(REG_OVF_FLAGS, flags);
+        valid = (flags & ovf_bit) != 0;
+        reg_read(address, count_after);
+        result = count_after == 1;
+        if (count_after > 1) begin
+          error($sformatf("CNT_OVERFLOW reads %0d after a clear and one drop", count_after));
+        end
+      end
+      default: begin
+        address = chan_reg(RACE_IDLE_CHANNEL, REG_CNT_DISCARD);
+        force_sample_dest = chan_t'(RACE_IDLE_CHANNEL);
+        force_sample_data = noise_sample();
+        force_sample = 1'b1;
+        wait_cycles(RACE_SETTLE);
+        reg_read(address, count_before);
+        if (count_before == 0) begin
+          error("CNT_DISCARD reads 0 after a sample for a disabled channel");
+        end
+        race_write(address, '0, RACE_IDLE_CHANNEL, offset, write_cycle, sample_cycle);
+        wait_cycles(RACE_SETTLE);
+        valid = 1'b1;
+        reg_read(address, count_after);
+        result = count_after == 1;
+        if (count_after > 1) begin
+          error($sformatf("CNT_DISCARD reads %0d after a clear and one sample", count_after));
+        end
+      end
+    endcase
+  endtask
+
+  task automatic test_race();
+    logic [31:0] samples[$];
+    logic [31:0] cfg0;
+    bit results[int];
+    bit result;
+    bit valid;
+    int unsigned tries;
+    int first_counted;
+    int first_kept;
+    string text;
+
+    first_kept = 0;
+    cfg0 = with_rate(CFG0_RESET, RATE_LOW);
+    program_channel(RACE_CHANNEL, cfg0, CFG1_RESET, CFG2_RESET, part_word(1536, PART_SIZE_MIN),
+                    FRONT_RESET);
+    arm(RACE_CHANNEL, MODE_SINK, cfg0, CFG1_RESET, CFG2_RESET, FRONT_RESET);
+    write_enable(16'h1 << RACE_CHANNEL, 1'b1, '0, '0, "race channel");
+    noise_block(RACE_FILL, samples);
+    feed(RACE_CHANNEL, samples, PACE_ONE);
+    wait_source(RACE_CHANNEL);
+    wait_cycles(RACE_SETTLE);
+    reg_expect(REG_OVF_FLAGS, 32'h1 << RACE_CHANNEL, "burst into a 16-word partition");
+
+    for (int t = 0; t <= int'(RACE_CNT_DISCARD); t++) begin
+      results.delete();
+      text = "";
+      for (int offset = RACE_FIRST; offset <= RACE_LAST; offset++) begin
+        tries = 0;
+        do begin
+          race_trial(race_e'(t), offset, result, valid);
+          tries++;
+        end while (!valid && tries < RACE_RETRIES);
+        if (!valid) begin
+          error($sformatf(
+                "%s race at offset %0d: the race sample was never dropped",
+                race_name(
+                    race_e'(t)
+                ),
+                offset
+                ));
+        end
+        results[offset] = result;
+        text = {text, $sformatf(" %0d:%0d", offset, result)};
+      end
+      $display("NOTE race %s, sample offset from the write's completion cycle:%s", race_name(
+               race_e'(t)), text);
+
+      // An event in the write's own completion cycle or later is seen after
+      // the clear, and one well before it is cleared. Registers see a
+      // sample's event a fixed number of cycles after its transfer, so the
+      // kept offsets form one run, and it must start at the same offset for
+      // every register, or one of them lets the clear win its own cycle.
+      first_counted = RACE_LAST + 1;
+      for (int offset = RACE_LAST; offset >= RACE_FIRST; offset--) begin
+        if (results[offset]) begin
+          first_counted = offset;
+        end else begin
+          break;
+        end
+      end
+      for (int offset = RACE_FIRST; offset < first_counted; offset++) begin
+        if (results[offset]) begin
+          error(
+              $sformatf(
+              "%s race: offsets%s are not one run of cleared then kept", race_name(race_e'(t)), text
+              ));
+          break;
+        end
+      end
+      if (first_counted > 0) begin
+        error($sformatf(
+              "%s race: an event in the completion cycle of the clearing write is lost",
+              race_name(
+                  race_e'(t)
+              )
+              ));
+      end
+      if (results[RACE_FIRST]) begin
+        error($sformatf(
+              "%s race: an event %0d cycles before the clearing write survives it",
+              race_name(
+                  race_e'(t)
+              ),
+              -RACE_FIRST
+              ));
+      end
+      if (t == 0) begin
+        first_kept = first_counted;
+      end else if (first_counted != first_kept) begin
+        error($sformatf(
+              "%s race: kept from offset %0d, OVF_FLAGS from offset %0d",
+              race_name(
+                  race_e'(t)
+              ),
+              first_counted,
+              first_kept
+              ));
+      end
+    end
+    $display("NOTE race: registers see a sample's event %0d cycles after its transfer",
+             -first_kept);
+    reg_write(REG_OVF_FLAGS, CHANNEL_MASK);
+    reg_write(REG_IRQ_STATUS, IRQ_MASK);
+    write_enable(16'h0, 1'b1, '0, '0, "race channel disabled");
+    reg_expect(REG_OVF_FLAGS, '0, "end of the race test");
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
   // Each test runs in its own process to keep the generated code of each
@@ -2296,6 +2573,14 @@ module tb_sal_regs;
     wait (test_started);
     if (test_name == "irq") begin
       test_irq();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin : run_race
+    wait (test_started);
+    if (test_name == "race") begin
+      test_race();
       test_finished = 1'b1;
     end
   end
@@ -2382,7 +2667,7 @@ module tb_sal_regs;
     traffic_on = 1'b1;
 
     if (test_name != "map" && test_name != "admission" && test_name != "partition"
-        && test_name != "reset" && test_name != "irq") begin
+        && test_name != "reset" && test_name != "irq" && test_name != "race") begin
       $fatal(1, "FAIL: unknown test '%s'", test_name);
     end
     reset_block(test_name == "map");
