@@ -10,10 +10,11 @@ Salerno-DEMOD Design Review
 ==========
 
 The plan was reviewed before design work by reviewers who had no part in it,
-and a second set of cases was worked through the plan later. Each row below is
-a fault that the reviewers showed with a failing case, the fix now in the
-design and the test or run that covers it. A test marked *planned* is in the
-test plan of *Salerno-DEMOD Verification* but is not written yet.
+and a second set of cases was worked through the plan later. The revision of
+the automatic loop mode was reviewed in the same way (findings 19 and 20), and
+a read of the landed RTL found findings 21 and 22. Each row below is a fault
+that the reviewers showed with a failing case, the fix now in the design and
+the test or run that covers it.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -29,15 +30,18 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
        the acquisition timeout, at least 5,500 symbols after onset.
      - high
      - Plateau rule before lock and unlock rules in either mode; the timeout
-       is a backstop.
-     - ``top_false_lock`` (planned)
+       is a backstop. The revision of the automatic mode changed the rule, see
+       finding 19.
+     - ``top_false_lock`` (after lock); ``top_false_acq`` (during
+       acquisition, fails, see finding 19)
    * - 2
      - Near the capture bound the gain-one loop's standing rotation makes a
        true lock and a 72-degree state look alike on decision-error power.
      - high
-     - Lock in acquisition mode is qualified on the spread of the detector
-       output, in tracking mode on decision-error power.
-     - ``top_acquire`` (planned)
+     - Lock in the gain-one modes is qualified on the spread of the detector
+       output, in the modes that run a PI loop from the start on
+       decision-error power.
+     - ``top_acquire``, ``make acquire``
    * - 3
      - A lone backlogged channel was picked again before its first pick had
        issued, and the pending update was applied twice.
@@ -59,7 +63,7 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - high
      - Per-channel block timeout, after which a channel drops and counts its
        own symbols.
-     - ``top_tready_stall``
+     - ``top_tready_stall``, ``top_quotas_full``
    * - 6
      - Growing an enabled channel's partition let it overwrite its neighbour.
      - high
@@ -96,7 +100,7 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
        acquisition budget.
      - medium
      - Lock is qualified on 64-symbol windows.
-     - ``top_acquire`` (planned)
+     - ``top_acquire``, ``make acquire`` (lock times in the README)
    * - 12
      - One pass per cycle cannot revisit sixteen busy channels in 14 cycles.
      - medium
@@ -122,7 +126,8 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - high
      - ``credit_ready`` is low in reset and ``credit_restart`` asks the sink
        to grant its free places again.
-     - ``top_mix16`` (credit restart at start-up); ``regs_reset``
+     - ``top_mix16`` (credit restart at start-up); ``regs_reset``,
+       ``top_global_reset``
    * - 16
      - A shadow write after an accepted commit reached the channel unchecked
        and mixed with the committed values.
@@ -130,7 +135,7 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - An accepted commit copies the whole shadow set into a pending set,
        admission counts pending rates, and a second commit is refused while
        one is pending.
-     - ``top_commit_sweep``, ``regs_admission``
+     - ``top_commit_sweep``, ``regs_admission``, ``top_random_*``
    * - 17
      - A disabled and repartitioned channel kept its old pointers and wrote
        into its neighbour's partition.
@@ -143,3 +148,47 @@ test plan of *Salerno-DEMOD Verification* but is not written yet.
      - Both flags are stored with the pending update, and neither the LMS term
        nor the leakage is applied when both are clear.
      - ``sal_engine`` (both-flags-clear symbols checked against the model)
+   * - 19
+     - A decision-error power level cannot arm the plateau rule, because a
+       72-degree state and the unequalized start have nearly the same power.
+       Armed below it the rule never arms, armed above it the rule fires
+       during the equalizer hold and restarts the hold in a loop.
+     - high
+     - The rule is armed by symbol count after the hold, and each window is
+       compared with the one ``PLATEAU_HORIZON`` windows earlier. On the
+       floating-point model no setting both declares a state forced at symbol
+       1,000 within 2,000 symbols and leaves every run of the acquisition set
+       alone: the power stays flat for 3,000 to 6,000 symbols before the
+       equalizer converges. The reset values (arm 4,095, horizon 4) restart no
+       run that locks, and the first declaration can come at symbol 5,887.
+       The miss is a known issue of the README.
+     - ``top_false_acq`` (fails), ``make acquire``
+   * - 20
+     - A committed change of loop mode on a locked channel kept the loop state
+       of the old mode, giving cycle slips (ACQ to TRK at 130 kHz) or a false
+       declaration of a valid lock (AUTO to ACQ).
+     - medium-high
+     - A committed change of loop mode or constellation reacquires the channel
+       at its pick with the delay line kept. Rate, step size and gain changes
+       apply with no reacquire.
+     - ``top_mode_change`` (every pair gives one reacquire and no
+       declaration; one ACQ relock onto a rotated state fails, see the
+       README)
+   * - 21
+     - Ingress read a sample word in the cycle its other half was written,
+       relying on the register-file macro to return the old row, which a real
+       register file does not promise.
+     - high
+     - Whole-word writes only. An even sample waits in a per-channel stage
+       register, an odd-based partition's first sample stays in a register,
+       and reads of either are served from the register. The RAM wrapper
+       asserts that no read meets a write, and the macro models invert a
+       colliding read.
+     - ``sal_ingress``, ``sal_ingress_asap7``, ``top_mix16_asap7``, the
+       wrapper assertion in every test
+   * - 22
+     - One flop drove the sample RAM write mask to 512 macro pins, giving
+       -29,349 ps of setup slack before placement.
+     - medium
+     - The mask is gone with the whole-word writes.
+     - ``make synth``

@@ -562,6 +562,14 @@ itself waits for the following pick.
      - the second is refused
    * - per-channel reset in the same cycle as a sample for that channel
      - the sample is discarded
+   * - sample for a full partition and a front-end read of that partition in
+       one cycle
+     - the read frees its place first, so the sample is kept
+
+A sample's overflow and discard events reach ``CNT_OVERFLOW``, ``CNT_DISCARD``,
+``OVF_FLAGS`` and ``IRQ_STATUS`` bit 0 at the end of the second cycle after its
+transfer cycle, and that cycle is the one compared with the completion cycle of
+a clearing write.
 
 5 Flow Control and Errors
 =========================
