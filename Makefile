@@ -431,6 +431,50 @@ ser: $(BUILD_DIR)/top_smoke/status $(foreach snr,$(SER_POINTS),$(BUILD_DIR)/stim
 	    d = r - f; if (d < 0) d = -d; printf "ser: difference %.2f dB, limit 0.3 dB\n", d; \
 	    exit d > 0.3 }' $(SER_DIR)/table.txt
 
+.PHONY: paper edge qam
+
+# Paper-mode stop-and-go flags of top_paper against the floating-point model
+# in ACQ, over the 2,000 symbols after the equalizer hold, outside continuous
+# integration. The trace of a passing top_paper run is reused, and at least
+# 99% of the flag components must agree.
+PAPER_TRACE = $(BUILD_DIR)/top_paper/paper_ch00.txt
+PAPER_READY = $(and $(wildcard $(PAPER_TRACE)),$(filter PASS,$(shell cat $(BUILD_DIR)/top_paper/status 2>/dev/null)))
+
+paper: $(if $(PAPER_READY),,$(BUILD_DIR)/top_paper/status) $(BUILD_DIR)/stim/paper/done
+	@[ "$$(cat $(BUILD_DIR)/top_paper/status)" = PASS ] || { echo "paper: top_paper failed"; exit 1; }
+	$(SER_FLOAT) --stim $(BUILD_DIR)/stim/paper --channel 0 --set loop_mode=0 \
+	  --compare-flags $(PAPER_TRACE) --flag-count 2000 --min-agree 0.99
+
+# Capture edge at 8 Msym/s in ACQ and in AUTO, and acquisition of 16- to
+# 256-QAM, outside continuous integration. Every symbol is checked against
+# the model, and OUTCOME lines give each channel's offset, mode and locks.
+EDGE_DIR = $(BUILD_DIR)/edge
+QAM_DIR  = $(BUILD_DIR)/qam
+
+edge: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_edge8/done
+	@for mode in acq auto; do \
+	  mkdir -p $(EDGE_DIR)/$$mode; \
+	  if ! { $(call top_run,+test=edge +seed=18 +loop=$$mode +stim=$(BUILD_DIR)/stim/acq_edge8 \
+	      +out=$(EDGE_DIR)/$$mode,$(EDGE_DIR)/run_$$mode.log); }; then \
+	    tail -n 20 $(EDGE_DIR)/run_$$mode.log; \
+	    echo "edge: FAIL"; \
+	    exit 1; \
+	  fi; \
+	  grep '^OUTCOME' $(EDGE_DIR)/run_$$mode.log; \
+	done
+	@echo "edge: every symbol matches the model"
+
+qam: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_qam/done
+	@mkdir -p $(QAM_DIR)
+	@if $(call top_run,+test=qam +seed=19 +stim=$(BUILD_DIR)/stim/acq_qam +out=$(QAM_DIR),$(QAM_DIR)/run.log); then \
+	  grep '^OUTCOME' $(QAM_DIR)/run.log; \
+	  echo "qam: every symbol matches the model"; \
+	else \
+	  tail -n 20 $(QAM_DIR)/run.log; \
+	  echo "qam: FAIL"; \
+	  exit 1; \
+	fi
+
 # Constrained-random scenarios, one test per seed, each drawing its channels,
 # partitions, sink and events from the seed
 RANDOM_SEEDS := 1 2 3 4 5 6

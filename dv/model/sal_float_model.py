@@ -487,6 +487,7 @@ def run_channel(t2, cfg, force=None):
     err_trace = np.zeros(num_symbols)
     theta_trace = np.zeros(num_symbols)
     integ_trace = np.zeros(num_symbols)
+    flag_trace = np.zeros((num_symbols, 2), dtype=bool)
     declares = []
     locks = []
     forced = []
@@ -557,9 +558,10 @@ def run_channel(t2, cfg, force=None):
         err_trace[k] = abs(e) ** 2
         theta_trace[k] = theta
         integ_trace[k] = integ
+        flag_trace[k] = (flag_i, flag_q)
 
     return {"hard": hard, "soft": soft, "lock": lock, "tracking": tracking, "eps": eps_trace,
-            "err": err_trace, "theta": theta_trace, "integ": integ_trace,
+            "err": err_trace, "theta": theta_trace, "integ": integ_trace, "flags": flag_trace,
             "declares": declares, "locks": locks, "forced": forced, "report": report,
             "taps": taps}
 
@@ -682,6 +684,43 @@ def summarize(result, cfg):
     }
 
 
+# ============================================================================
+# Flag comparison
+# ============================================================================
+def read_flag_trace(path):
+    """Per-symbol flags from a trace of lines "symbol flag_i flag_q ...".
+
+    An unparsed line raises, so that a broken trace never reads as agreement.
+    """
+    flags = {}
+    for number, line in enumerate(pathlib.Path(path).read_text().split("\n"), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split()
+        try:
+            symbol, flag_i, flag_q = int(fields[0]), int(fields[1]), int(fields[2])
+        except (IndexError, ValueError):
+            raise ValueError(f"{path}:{number}: unparsed line '{line}'") from None
+        if flag_i not in (0, 1) or flag_q not in (0, 1) or symbol in flags:
+            raise ValueError(f"{path}:{number}: bad or repeated symbol '{line}'")
+        flags[symbol] = (bool(flag_i), bool(flag_q))
+    return flags
+
+
+def compare_flags(model_flags, trace_flags, first, count):
+    """Agreeing flag components over [first, first + count), or None if short."""
+    symbols = range(first, first + count)
+    if first + count > len(model_flags) or any(k not in trace_flags for k in symbols):
+        return None
+    agree_i = sum(int(model_flags[k][0] == trace_flags[k][0]) for k in symbols)
+    agree_q = sum(int(model_flags[k][1] == trace_flags[k][1]) for k in symbols)
+    differ = [k for k in symbols if tuple(model_flags[k]) != trace_flags[k]]
+    return {"first_mismatch": differ[0] if differ else None,
+            "first": first, "last": first + count - 1, "compared": 2 * count,
+            "agree": agree_i + agree_q, "agree_i": agree_i, "agree_q": agree_q,
+            "fraction": (agree_i + agree_q) / (2.0 * count)}
+
+
 def parse_force(text, after_lock):
     fields = text.split(":")
     force = Force(symbol=int(fields[0]), after_lock=after_lock)
@@ -707,6 +746,16 @@ def main(argv=None):
                         help="symbols after lock left out of the SER")
     parser.add_argument("--json", action="store_true", help="print the summary as JSON")
     parser.add_argument("--windows", action="store_true", help="print the 256-symbol windows")
+    parser.add_argument("--compare-flags", metavar="TRACE",
+                        help="compare the stop-and-go flags with a per-symbol trace "
+                             "(symbol flag_i flag_q ...) and print the agreement")
+    parser.add_argument("--flag-first", type=int,
+                        help="first symbol compared (the equalizer hold by default)")
+    parser.add_argument("--flag-count", type=int, default=2000,
+                        help="symbols compared")
+    parser.add_argument("--min-agree", type=float,
+                        help="exit with status 1 when the agreeing fraction of flag "
+                             "components is below this")
     args = parser.parse_args(argv)
 
     overrides = parse_overrides(args.set)
@@ -720,6 +769,30 @@ def main(argv=None):
     elif args.force_after_lock:
         force = parse_force(args.force_after_lock, True)
     result = run(args.stim, args.channel, cfg, force, args.skip)
+
+    if args.compare_flags:
+        first = cfg.eq_hold if args.flag_first is None else args.flag_first
+        try:
+            trace = read_flag_trace(args.compare_flags)
+        except (OSError, ValueError) as error:
+            print(f"flags: FAIL, {error}")
+            return 1
+        agreement = compare_flags(result["flags"], trace, first, args.flag_count)
+        if agreement is None:
+            print(f"flags: FAIL, symbols {first} to {first + args.flag_count - 1} "
+                  f"not all in the model ({result['num_symbols']}) and the trace")
+            return 1
+        print(f"flags: symbols {agreement['first']} to {agreement['last']}, "
+              f"{agreement['agree']} of {agreement['compared']} components agree "
+              f"({100.0 * agreement['fraction']:.2f}%), "
+              f"flag_i {agreement['agree_i']}, flag_q {agreement['agree_q']}, "
+              f"first mismatch {agreement['first_mismatch']}")
+        if args.min_agree is not None:
+            passed = agreement["fraction"] >= args.min_agree
+            print(f"flags: {'PASS' if passed else 'FAIL'}, "
+                  f"bound {100.0 * args.min_agree:.2f}%")
+            return 0 if passed else 1
+        return 0
 
     summary = summarize(result, cfg)
     if args.json:

@@ -65,7 +65,8 @@ longint unsigned acq_rises     [NUM_CHANNELS] [$];
 longint unsigned acq_falls     [NUM_CHANNELS] [$];
 
 function automatic bit acq_is_test();
-  return test_name inside {"acquire", "acquire16", "false_lock", "false_acq", "mode_change", "paper", "ser"};
+  return test_name inside {"acquire", "acquire16", "false_lock", "false_acq", "mode_change", "paper", "ser",
+                       "edge", "qam"};
 endfunction
 
 function automatic bit acq_profile();
@@ -77,6 +78,8 @@ function automatic bit acq_profile();
     "mode_change": case_name = "mode_change";
     "paper": case_name = "paper";
     "ser": case_name = "ser16";
+    "edge": case_name = "acq_edge8";
+    "qam": case_name = "acq_qam";
     default: return 1'b0;
   endcase
   sink.consume_percent = 25;
@@ -164,6 +167,11 @@ function automatic void acq_configure();
       end
     end
     "mode_change": acq_mode_plan();
+    "edge": begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        acq_start_mode[c] = acq_edge_mode();
+      end
+    end
     "paper": begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         acq_start_mode[c] = LOOP_ACQ;
@@ -1211,6 +1219,42 @@ task automatic test_ser();
            total_symbols != 0 ? real'(total_errors) / real'(total_symbols) : 1.0);
 endtask
 
+// ==========================================================================
+// Capture edge and other constellations
+// ==========================================================================
+// The capture-edge case runs once per loop mode, chosen with +loop=acq or
+// +loop=auto, because its eight 8 Msym/s channels twice over would exceed
+// the admission cap.
+function automatic loop_mode_e acq_edge_mode();
+  string mode;
+  if (!$value$plusargs("loop=%s", mode)) begin
+    mode = "auto";
+  end
+  case (mode)
+    "acq":   return LOOP_ACQ;
+    "auto":  return LOOP_AUTO;
+    default: fail($sformatf("+loop=%s, acq or auto expected", mode));
+  endcase
+  return LOOP_AUTO;
+endfunction
+
+// Every symbol is checked against the model; lock is reported, not required
+task automatic test_acq_outcome();
+  acq_start();
+  acq_finish();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    $display(
+        "OUTCOME ch%02d cfo_hz %s echoes %0d qam %0d qam_field %0d mode %s symbols %0d first_lock %s locks %0d losses %0d locked_at_end %0d declarations %0d",
+        c, acq_header(c, "cfo_hz"), acq_header(c, "multipath") != "[]", stim[c].constellation,
+        stim[c].cfg0[18:16], loop_mode_e'(stim[c].cfg0[21:20]), acq_beats[c],
+        acq_first_lock[c] < 0 ? "none" : $sformatf("%0d", acq_first_lock[c]), acq_rises[c].size(),
+        acq_falls[c].size(), acq_lock_shown[c], acq_declares(c));
+  end
+endtask
+
 task automatic acq_test(output bit handled);
   handled = 1'b1;
   case (test_name)
@@ -1220,6 +1264,7 @@ task automatic acq_test(output bit handled);
     "mode_change": test_mode_change();
     "paper": test_paper();
     "ser": test_ser();
+    "edge", "qam": test_acq_outcome();
     default: handled = 1'b0;
   endcase
   if (handled && acq_failures != 0) begin
