@@ -692,3 +692,16 @@ SNR is Eb/N0 in dB throughout, with ``Es/N0 = SNR + 10 log10(log2 M)``. The
 documents quote 15 dB for a symbol error rate near 1e-3 on 32-QAM, which only
 fits this reading. ``Es`` is the mean received signal energy per symbol at the
 block input and ``N0`` is the noise density in the same band.
+
+9 Fidelity to the Floating-Point Model
+======================================
+
+The floating-point model (``sal_float_model.py``) applies the same rules as
+this document without rounding. Two bounds relate the integer algorithm to it.
+After lock, the SNR at which the symbol error rate of 32-QAM on the documents'
+channel reaches 1e-3 must be within 0.3 dB of the floating-point model's,
+found for both by linear interpolation of log10(SER) against SNR between the
+two measured points that bracket 1e-3. In ``ACQ`` mode, run on the same
+stimulus from the same initialization, the stop-and-go flags must agree with
+the floating-point model's on at least 99% of the flag components of the
+2,000 symbols that follow the equalizer hold.

@@ -105,9 +105,13 @@ Each figure below was measured by the make target named with it.
 | Tap saturation declared, locked and unlocked | within 2,000 symbols | 192 and 255 symbols | `make test` (`top_false_lock`) |
 | 72-degree taps state at symbol 1,000 of acquisition | declared within 2,000 symbols | not declared; first possible declaration at symbol 5,887 | `make test` (`top_false_acq`, known failure) |
 | Paper mode: phase accumulator equal to the running sum of detector outputs | every symbol | 20,000 of 20,000 | `make test` (`top_paper`) |
+| Paper mode: stop-and-go flags against the floating-point model, 2,000 symbols after the hold | at least 99% of components agree | 62.4% (2,497 of 4,000) | `make paper` |
+| Capture edge at 8 Msym/s, +-215 and +-230 kHz, with and without echoes (eight channels) | outcome stated per side | AUTO locks six of eight (not -215 kHz with echoes, not -215 kHz on noise alone); ACQ holds lock on none | `make edge` |
+| 16-QAM at +-100 kHz; 64-, 128- and 256-QAM at 0 and 20 kHz | each acquires | 16-QAM locks at 2,623 and 3,647 symbols; 64- to 256-QAM do not lock in 8,000 symbols | `make qam` |
 COVERAGE_ROW
 MUTANT_ROW
-SYNTH_ROWS
+| Worst setup slack, slow corner, data pins, before placement | no negative slack | +879.1 ps, no failing endpoint | `make synth` |
+| Standard cells and area of the full-size block | | 461,070 cells, 67,473.7 um2, 23 macros | `make synth` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; both with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress` |
 
 ## Known Issues
@@ -136,15 +140,24 @@ SYNTH_ROWS
   above about 20 kHz on the floating-point model, and ACQ shows cycle slips
   even at 0 Hz, because the gain-one loop passes detector noise straight into
   the phase.
-- 64-, 128- and 256-QAM do not acquire within 8,000 symbols on the
-  floating-point model, even at 0 or 20 kHz; 16-QAM acquires at +-100 kHz.
-  No top-level test acquires a constellation other than 32-QAM.
-- At the capture edge of 8 Msym/s (pi/18 times the rate, 222.2 kHz) the
-  floating-point model in AUTO locks on additive noise on both sides and with
-  the documents' echoes only at -215 and -230 kHz; ACQ locks on neither side.
-  The RTL runs of these cases are not written.
-- The paper-mode comparison of the stop-and-go flags with the floating-point
-  model is not written; `top_paper` checks the phase accumulator only.
+- 64-, 128- and 256-QAM do not acquire within 8,000 symbols, in RTL
+  (`make qam`) or on the floating-point model, even at 0 or 20 kHz. 16-QAM
+  acquires at +-100 kHz.
+- At the capture edge of 8 Msym/s (pi/18 times the rate, 222.2 kHz) AUTO
+  locks six of the eight runs in RTL and six on the floating-point model, but
+  not the same six, and ACQ holds lock on none (`make edge`). Capture is
+  therefore not a clean function of the offset near the bound, and the
+  specification does not yet state the outcome on each side.
+- Paper-mode flags agree with the floating-point model on 62.4% of
+  components over the 2,000 symbols after the hold, against the 99% of the
+  specification (`make paper`). The runs match until symbol 261, where one
+  decision flips on a rounding difference and the gain-one loop turns the
+  different detector output into a 26-degree phase difference, after which the
+  two runs drift apart. Fed the RTL's phase on every symbol, the
+  floating-point model still agrees on only 87.2%, because the taps also
+  drift. An independent floating-point run cannot meet a symbol-for-symbol
+  bound in a loop that amplifies the first difference, so the measurement
+  needs a different definition, which goes back to the specification.
 - SER 1e-3 falls at about 16.1 dB Eb/N0 on both the RTL and the
   floating-point model, against the documents' 15 dB.
 - Only two units are laid out. The context (34,695 cells) and ingress (9,251)
