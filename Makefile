@@ -640,6 +640,80 @@ synth:
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=1_3_report
 
 # ============================================================================
+# Netlist simulation
+# ============================================================================
+# Both targets run the netlist that synth leaves in NETLIST. netlist-x starts
+# it from X in Icarus Verilog on the ASAP7 cell models and checks that the
+# control outputs are known after reset. netlist-test runs top_smoke on it in
+# Verilator, with the cells rebuilt by Yosys from their Liberty functions and
+# the testbench built with SAL_NETLIST, which leaves out its monitors of
+# internal nets. Verilator inlines the cell instances of the flat netlist in a
+# time that grows faster than their number, so on the full design the
+# netlist-test build runs for more than an hour.
+NETLIST     ?= $(BUILD_DIR)/syn/results/asap7/sal_demod/base/1_2_yosys.v
+NETLIST_DIR  = $(BUILD_DIR)/netlist
+IVERILOG    ?= iverilog
+VVP         ?= vvp
+
+ASAP7_PLATFORM = $(FLOW_HOME)/platforms/asap7
+ASAP7_CELLS    = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
+ASAP7_LIBERTY  = $(filter-out %_FAKE.lib,$(wildcard $(ASAP7_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
+ASAP7_MODELS   = $(shell sed -n 's:^\(rtl/.*\.sv\)$$:\1:p' $(ASAP7_F))
+
+NETLIST_VERILATOR_FLAGS = --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  $(LINT_VLT) dv/netlist/sal_netlist.vlt
+
+.PHONY: netlist-x netlist-test netlist-check
+
+netlist-check:
+	@test -f $(NETLIST) || { echo "netlist: no netlist at $(NETLIST), run make synth"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "netlist: FLOW_HOME is not set"; exit 1; }
+	@test -f $(ASAP7_PLATFORM)/verilog/stdcell/empty.v || { echo "netlist: no ASAP7 cell models"; exit 1; }
+	@test $(words $(ASAP7_LIBERTY)) -eq 5 || { echo "netlist: ASAP7 Liberty files not found"; exit 1; }
+	@mkdir -p $(NETLIST_DIR)
+	@ln -sf $(abspath $(NETLIST)) $(NETLIST_DIR)/sal_demod_netlist.v
+
+netlist-x: netlist-check
+	@mkdir -p $(NETLIST_DIR)/x
+	@echo "[netlist] x: build"
+	@$(IVERILOG) -g2012 -o $(NETLIST_DIR)/x/sim -s tb_sal_netlist_x dv/netlist/tb_sal_netlist_x.sv \
+	  $(NETLIST_DIR)/sal_demod_netlist.v $(ASAP7_MODELS) $(ASAP7_CELLS) \
+	  > $(NETLIST_DIR)/x/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/x/build.log; exit 1; }
+	@echo "[netlist] x: run"
+	@$(VVP) -n $(NETLIST_DIR)/x/sim > $(NETLIST_DIR)/x/run.log 2>&1; status=$$?; \
+	grep -E '^(ERROR|MEASURE|FAIL)' $(NETLIST_DIR)/x/run.log; \
+	if [ $$status -eq 0 ] && [ "$$(grep -v ': \$$finish called' $(NETLIST_DIR)/x/run.log | tail -n 1)" = PASS ]; then \
+	  echo "[netlist] x: PASS"; \
+	else \
+	  echo "[netlist] x: FAIL"; exit 1; \
+	fi
+
+$(NETLIST_DIR)/asap7_cells.v: $(ASAP7_LIBERTY)
+	@mkdir -p $(@D)
+	$(YOSYS) -q -l $(NETLIST_DIR)/asap7_cells.log \
+	  -p '$(foreach lib,$(ASAP7_LIBERTY),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@'
+
+netlist-test: netlist-check $(NETLIST_DIR)/asap7_cells.v $(BUILD_DIR)/stim/smoke/done
+	@mkdir -p $(NETLIST_DIR)/smoke
+	@echo "[netlist] smoke: build"
+	@$(VERILATOR) $(NETLIST_VERILATOR_FLAGS) --Mdir $(NETLIST_DIR)/smoke/obj -o sim \
+	  --top-module tb_sal_demod -DSAL_NETLIST +incdir+dv/model +incdir+dv/top \
+	  rtl/sal_pkg.sv $(NETLIST_DIR)/asap7_cells.v $(NETLIST_DIR)/sal_demod_netlist.v $(ASAP7_MODELS) \
+	  dv/model/sal_model.vlt dv/model/sal_model_pkg.sv dv/top/sal_tb_pkg.sv dv/top/sal_scenario_pkg.sv \
+	  dv/top/tb_sal_demod.sv \
+	  > $(NETLIST_DIR)/smoke/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/smoke/build.log; exit 1; }
+	@echo "[netlist] smoke: run"
+	@if $(NETLIST_DIR)/smoke/obj/sim $(SIM_FLAGS) $(top_smoke_ARGS) > $(NETLIST_DIR)/smoke/run.log 2>&1 \
+	    && [ "$$(grep -v '^- ' $(NETLIST_DIR)/smoke/run.log | tail -n 1)" = PASS ]; then \
+	  echo "[netlist] smoke: PASS"; \
+	else \
+	  tail -n 20 $(NETLIST_DIR)/smoke/run.log; echo "[netlist] smoke: FAIL"; exit 1; \
+	fi
+
+# ============================================================================
 # Layout
 # ============================================================================
 # The flow lays out SAL_UNIT, the block or one of its units, in

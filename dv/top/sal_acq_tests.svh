@@ -2,6 +2,12 @@
 // sal_acq_tests.svh: acquisition, false-lock and mode-change tests
 // ============================================================================
 
+`ifndef SAL_ASAP7
+`ifndef SAL_NETLIST
+`define SAL_BEHAVIOURAL_CONTEXT
+`endif
+`endif
+
 // Channel numbers are passed as int and register words are read by field.
 /* verilator lint_off UNUSEDSIGNAL */
 
@@ -322,11 +328,13 @@ task automatic acq_deposit_rotation(input int unsigned channel, output longint u
   // The deposit reaches the behavioural RAM only; the macro build has no array
 `ifdef SAL_ASAP7
   fail("taps deposit needs the behavioural context RAM, not the macro build");
+`elsif SAL_NETLIST
+  fail("taps deposit needs the behavioural context RAM, not a netlist");
 `endif
   board.model[channel].read_taps(model_taps);
   for (int unsigned r = 0; r < NUM_ROWS; r++) begin
     address = NUM_ROWS * channel + r;
-`ifndef SAL_ASAP7
+`ifdef SAL_BEHAVIOURAL_CONTEXT
     row = dut.u_context.u_context_ram.memory[address];
 `endif
     for (int unsigned k = 0; k < ROW_TAPS; k++) begin
@@ -343,7 +351,7 @@ task automatic acq_deposit_rotation(input int unsigned channel, output longint u
       model_taps[ROW_TAPS*r+k] = acq_turn(model_taps[ROW_TAPS*r+k], FORCE_DEGREES);
       row.taps[k] = model_taps[ROW_TAPS*r+k];
     end
-`ifndef SAL_ASAP7
+`ifdef SAL_BEHAVIOURAL_CONTEXT
     dut.u_context.u_context_ram.memory[address] = row;
 `endif
   end

@@ -457,6 +457,8 @@ longint unsigned push_cycles[NUM_CHANNELS][$];
 longint unsigned pop_cycles[NUM_CHANNELS][$];
 longint unsigned reset_cycles[NUM_CHANNELS][$];
 
+// The partition model watches internal nets, which a netlist does not have
+`ifndef SAL_NETLIST
 initial begin
   forever begin
     @(tick);
@@ -475,6 +477,7 @@ initial begin
     end
   end
 end
+`endif
 
 // Overflow count of one channel when pushes take effect push_delay cycles
 // and pops pop_delay cycles after they are seen, pops first within a cycle

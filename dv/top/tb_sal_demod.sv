@@ -277,6 +277,7 @@ module tb_sal_demod;
   longint unsigned slots;
 
   task automatic measure();
+`ifndef SAL_NETLIST
     bit has_data;
     bit ready;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -329,6 +330,7 @@ module tb_sal_demod;
         end
       end
     end
+`endif
   endtask
 
   // ==========================================================================
@@ -392,6 +394,7 @@ module tb_sal_demod;
   longint unsigned        commit_pick_index     [NUM_CHANNELS];
 
   task automatic observe();
+`ifndef SAL_NETLIST
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (dut.pick.valid && dut.pick.channel == chan_t'(c)) begin
         pick_phase = int'(cycle % 3);
@@ -430,6 +433,7 @@ module tb_sal_demod;
     if (dut.fill_high[SLOW_CHANNEL]) begin
       fill_high_cycles++;
     end
+`endif
   endtask
 
   // Scheduled forced samples, drop windows and PENDING reads
@@ -471,9 +475,11 @@ module tb_sal_demod;
         if (!enabled_model[c] && !disable_due[c]) begin
           continue;
         end
+`ifndef SAL_NETLIST
         if (dut.chan_ctl.chan_reset[c] !== 1'b1) begin
           fail($sformatf("chan_ctl.chan_reset of channel %0d not set in its reset cycle", c));
         end
+`endif
         presented = m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1 && m_axis_tdest == channel;
         reset_count[c]++;
         offset = int'(cycle - last_slot[c]);
@@ -489,7 +495,9 @@ module tb_sal_demod;
           pick_offset_hits[offset]++;
         end
         resets_in_flight += in_flight[c] ? 1 : 0;
+`ifndef SAL_NETLIST
         resets_queue_full += !in_flight[c] && dut.out_credit[c] === 1'b0 ? 1 : 0;
+`endif
         resets_beat_presented += presented ? 1 : 0;
         if (disable_due[c]) begin
           board.disable_channel(channel, presented);

@@ -76,8 +76,10 @@ Outside continuous integration:
 |---|---|
 | `make acquire` | the sixteen-channel acquisition set, lock times, every symbol checked |
 | `make ser` | post-lock SER at 15, 16 and 17 dB, sixteen channels at once |
+| `make paper`, `make edge`, `make qam` | paper-mode flags against the floating-point model, the capture edge at 8 Msym/s, other constellations |
 | `make synth` | full-size synthesis and pre-placement timing on ASAP7 |
 | `make pnr SAL_UNIT=unit` | layout of the block or one unit with the stock OpenROAD flow |
+| `make netlist-x`, `make netlist-test` | the netlist of `make synth` from X in Icarus Verilog, and `top_smoke` on it in Verilator |
 | `make format`, `make format-check` | Verible format |
 
 ## Measured Results
@@ -112,6 +114,7 @@ COVERAGE_ROW
 MUTANT_ROW
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +879.1 ps, no failing endpoint | `make synth` |
 | Standard cells and area of the full-size block | | 461,070 cells, 67,473.7 um2, 23 macros | `make synth` |
+| Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, from the first reset cycle | `make netlist-x` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; both with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress` |
 
 ## Known Issues
@@ -166,7 +169,11 @@ MUTANT_ROW
   about 60,000 cells, and the equalizer (211,083) has no size parameter to lay
   it out at reduced size. Cell counts are from the flow's synthesis of each
   unit.
-- NETLIST_ISSUE
+- The synthesized netlist has not passed a top-level test against the model.
+  `make netlist-test` builds `top_smoke` on it in Verilator, but the build of
+  the flat 461,000-cell netlist had not finished after 50 minutes at 4.3 GB,
+  and a flattened build would need about 20 GB. A netlist of the scheduler
+  alone passed its unit test in a trial outside the make targets.
 - The register tests (`dv/top/tb_sal_regs.sv`) repeat the APB master tasks and
   port block of the top-level testbench instead of sharing one environment.
 - The 72-degree state is deposited into the behavioural context RAM, so the
