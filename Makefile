@@ -561,7 +561,8 @@ FORCE:
 # The coverage target runs COV_TESTS that way in $(BUILD_DIR)/coverage and
 # checks the merged data.
 COV_DIR   = $(BUILD_DIR)/coverage
-COV_TESTS = $(filter-out model_check top_solo,$(TESTS))
+# Known failures stop on their first failed check before the data is written.
+COV_TESTS = $(filter-out model_check top_solo $(KNOWN_FAILING),$(TESTS))
 
 ifdef COVERAGE
 VERILATOR_TEST_FLAGS += --coverage-line --coverage-user -DSAL_COVER +incdir+dv/coverage \

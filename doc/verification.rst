@@ -221,7 +221,9 @@ counterexample at step 127, while the wait proof still passed on the same
 copy.
 
 ``make coverage`` rebuilds the tests with line and cover-point coverage, merges
-the data and requires 90% of the RTL's statement blocks and branches.
+the data and requires 90% of the RTL's statement blocks and branches. The
+tests of the known-issue list are left out, because they stop on their first
+failed check before the coverage data is written.
 Exclusions, each with its reason, are in ``dv/coverage/exclusions.txt``, and
 cover points that no written test reaches yet are in ``dv/coverage/unmet.txt``.
 

@@ -66,7 +66,9 @@ Verible, and Python 3 with NumPy and SciPy.
 make -j4 lint test elab coverage formal mutants
 ```
 
-This is the command that continuous integration runs through `.ci/run`. A test
+This is the command that continuous integration runs through `.ci/run`. A
+clean clone ran it in 59 minutes on this machine while other builds shared its
+eight cores. A test
 listed in `KNOWN_FAILING` of the Makefile runs and prints its failure, which
 does not fail the target, and each such test is a known issue below.
 
@@ -110,8 +112,8 @@ Each figure below was measured by the make target named with it.
 | Paper mode: stop-and-go flags against the floating-point model, 2,000 symbols after the hold | at least 99% of components agree | 62.4% (2,497 of 4,000) | `make paper` |
 | Capture edge at 8 Msym/s, +-215 and +-230 kHz, with and without echoes (eight channels) | outcome stated per side | AUTO locks six of eight (not -215 kHz with echoes, not -215 kHz on noise alone); ACQ holds lock on none | `make edge` |
 | 16-QAM at +-100 kHz; 64-, 128- and 256-QAM at 0 and 20 kHz | each acquires | 16-QAM locks at 2,623 and 3,647 symbols; 64- to 256-QAM do not lock in 8,000 symbols | `make qam` |
-COVERAGE_ROW
-MUTANT_ROW
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 98.6% of lines, 98.8% of branches, twelve of twelve points | `make coverage` |
+| Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +879.1 ps, no failing endpoint | `make synth` |
 | Standard cells and area of the full-size block | | 461,070 cells, 67,473.7 um2, 23 macros | `make synth` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, from the first reset cycle | `make netlist-x` |
@@ -174,6 +176,9 @@ MUTANT_ROW
   the flat 461,000-cell netlist had not finished after 50 minutes at 4.3 GB,
   and a flattened build would need about 20 GB. A netlist of the scheduler
   alone passed its unit test in a trial outside the make targets.
+- Continuous integration takes 59 minutes on a shared machine, against the
+  half hour aimed at. Most of it is the top-level builds of the mutant runs
+  and the coverage build, each of which compiles the whole block.
 - The register tests (`dv/top/tb_sal_regs.sv`) repeat the APB master tasks and
   port block of the top-level testbench instead of sharing one environment.
 - The 72-degree state is deposited into the behavioural context RAM, so the
