@@ -668,20 +668,7 @@ module tb_sal_regs;
 
   function automatic chan_cfg_t to_cfg(input logic [31:0] cfg0, input logic [31:0] cfg1,
                                        input logic [31:0] cfg2);
-    chan_cfg_t cfg;
-    cfg.rate = cfg0[15:0];
-    cfg.qam = qam_e'(cfg0[18:16]);
-    cfg.loop_mode = loop_mode_e'(cfg0[21:20]);
-    cfg.auto_reacq = cfg0[24];
-    cfg.mu_acq = cfg1[4:0];
-    cfg.mu_trk = cfg1[12:8];
-    cfg.leak = cfg1[19:16];
-    cfg.ref_tap = cfg1[24+:TAP_IDX_W];
-    cfg.loop_kp = cfg2[3:0];
-    cfg.loop_ki = cfg2[12:8];
-    cfg.acq_kp = cfg2[19:16];
-    cfg.acq_ki = cfg2[28:24];
-    return cfg;
+    return model_decode_cfg(cfg0, cfg1, cfg2);
   endfunction
 
   function automatic global_cfg_t global_reset();
