@@ -285,6 +285,31 @@ two fresh samples for row 0), so the filter lanes run a fixed number of cycles
 behind the update lanes. Products are registered before an adder tree, and the
 three row sums are accumulated into ``Z``.
 
+The engine size is set by two parameters of ``sal_equalizer``, listed below.
+They default to the ``sal_pkg`` values, so the block always holds the full
+engine. A smaller engine is built from the same RTL to lay the unit out on its
+own, and its port types shrink with the parameters.
+
+.. list-table:: Equalizer size parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Allowed values
+   * - ``ROW_TAPS``
+     - 16
+     - 2 to 16 lanes per row
+   * - ``NUM_TAPS``
+     - 48
+     - ``ROW_TAPS`` times 2 or 3 rows
+
+The adder tree keeps its sixteen inputs, and the inputs of missing lanes are
+tied to zero. With three rows the filter response stays 12 cycles after the
+slot start, and a reduced engine serves fewer taps per slot. With two rows it
+comes one cycle earlier, which the carrier does not allow for, so such an
+engine is only laid out. The layout flow builds the equalizer unit with three
+rows of two lanes (six taps).
+
 8 Carrier and Slicer
 ====================
 

@@ -5,11 +5,40 @@
 module sal_equalizer
   import sal_pkg::*;
 #(
-    parameter type slot_t   = sal_pkg::slot_t,
-    parameter type row_rd_t = sal_pkg::row_rd_t,
-    parameter type row_wb_t = sal_pkg::row_wb_t,
-    parameter type rsp_t    = sal_pkg::filter_rsp_t
+    // The sizes hide their sal_pkg namesakes on purpose, so that nothing inside
+    // falls back to the full engine
+    // verilator lint_off VARHIDDEN
+    parameter  int unsigned NUM_TAPS    = sal_pkg::NUM_TAPS,
+    parameter  int unsigned ROW_TAPS    = sal_pkg::ROW_TAPS,
+    localparam int unsigned NUM_ROWS    = NUM_TAPS / ROW_TAPS,
+    localparam int unsigned ROW_W       = $clog2(NUM_ROWS),
+    localparam int unsigned SAT_COUNT_W = $clog2(2 * NUM_TAPS + 1),
+
+    parameter type slot_t = sal_pkg::slot_t,
+    parameter type row_rd_t = struct packed {
+      logic             valid;
+      logic [ROW_W-1:0] row;
+      struct packed {
+        tap_t [ROW_TAPS-1:0] taps;
+        t2_t [ROW_TAPS-1:0]  delay;
+      } data;
+    },
+    parameter type row_wb_t = struct packed {
+      logic             valid;
+      chan_t            channel;
+      logic [ROW_W-1:0] row;
+      struct packed {
+        tap_t [ROW_TAPS-1:0] taps;
+        t2_t [ROW_TAPS-1:0]  delay;
+      } data;
+    },
+    parameter type rsp_t = struct packed {
+      logic                   valid;
+      cplx_t                  y;
+      logic [SAT_COUNT_W-1:0] sat_count;
+    }
 ) (
+    // verilator lint_on VARHIDDEN
     input  logic    clk,
     input  logic    rst_n,
     // The configuration and the carrier state in the header are not used here
@@ -33,8 +62,9 @@ module sal_equalizer
   localparam int unsigned ACC_W = ROW_SUM_W + $clog2(NUM_ROWS);
   localparam int unsigned FILTER_SHIFT = 12;
   localparam int unsigned CLAMP_COUNT_W = $clog2(2 * ROW_TAPS + 1);
-  localparam int unsigned PAIRS = ROW_TAPS / 2;
-  localparam int unsigned QUADS = ROW_TAPS / 4;
+  localparam int unsigned TREE_LANES = 16;
+  localparam int unsigned PAIRS = TREE_LANES / 2;
+  localparam int unsigned QUADS = TREE_LANES / 4;
 
   localparam int unsigned INPUT_STAGE = 1;
   localparam int unsigned MU_STAGE = 3;
@@ -48,10 +78,6 @@ module sal_equalizer
   localparam logic signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
   localparam logic signed [Z_W-1:0] Z_MIN = {1'b1, {(Z_W - 1) {1'b0}}};
 
-  if (ENGINE_LATENCY != FILTER_LATENCY) begin : g_latency_check
-    $error("equalizer latency %0d differs from FILTER_LATENCY", ENGINE_LATENCY);
-  end
-
   typedef struct packed {
     chan_t             channel;
     cplx_t             error;
@@ -60,6 +86,11 @@ module sal_equalizer
   } header_t;
 
   typedef t2_t [ROW_TAPS-1:0] delay_row_t;
+
+  typedef struct packed {
+    tap_t [ROW_TAPS-1:0] taps;
+    delay_row_t          delay;
+  } row_t;
 
   function automatic logic signed [Z_W-1:0] filter_output(input logic signed [ACC_W-1:0] acc);
     logic signed [ACC_W-1:0] rounded;
@@ -77,6 +108,37 @@ module sal_equalizer
     end
     return count;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Size and latency checks
+  // --------------------------------------------------------------------------
+  // An engine with fewer rows than slot cycles answers that many cycles before
+  // FILTER_LATENCY. The carrier does not allow for that, so such a build is
+  // for layout only. Fewer lanes with every row in place keep the latency.
+  if (ROW_TAPS < 2 || ROW_TAPS > TREE_LANES) begin : g_lane_check
+    $error("equalizer ROW_TAPS %0d outside 2 to %0d", ROW_TAPS, TREE_LANES);
+  end
+
+  if (NUM_ROWS < 2 || NUM_ROWS > SLOT_CYCLES || NUM_ROWS * ROW_TAPS != NUM_TAPS) begin : g_row_check
+    $error("equalizer NUM_TAPS %0d is not 2 to %0d rows of %0d", NUM_TAPS, SLOT_CYCLES, ROW_TAPS);
+  end
+
+  if (ENGINE_LATENCY + SLOT_CYCLES - NUM_ROWS != FILTER_LATENCY) begin : g_latency_check
+    $error("equalizer latency %0d does not fit FILTER_LATENCY", ENGINE_LATENCY);
+  end
+
+  // Port types passed in must match the sizes
+  if ($bits(row_rd.data) != $bits(row_t) || $bits(row_rd.row) != ROW_W) begin : g_row_rd_check
+    $error("equalizer row_rd_t does not match ROW_TAPS %0d", ROW_TAPS);
+  end
+
+  if ($bits(row_wb.data) != $bits(row_t) || $bits(row_wb.row) != ROW_W) begin : g_row_wb_check
+    $error("equalizer row_wb_t does not match ROW_TAPS %0d", ROW_TAPS);
+  end
+
+  if ($bits(filter_rsp.sat_count) != SAT_COUNT_W) begin : g_rsp_check
+    $error("equalizer rsp_t does not match NUM_TAPS %0d", NUM_TAPS);
+  end
 
   // --------------------------------------------------------------------------
   // Slot header
@@ -133,9 +195,9 @@ module sal_equalizer
   // --------------------------------------------------------------------------
   // Row r's two newest delay samples come from the last two samples of row
   // r - 1, which is still in the input register, or the fresh pair for row 0.
-  ctx_row_t row_q;
-  t2_t [1:0] incoming;
-  t2_t [1:0] incoming_q;
+  row_t       row_q;
+  t2_t  [1:0] incoming;
+  t2_t  [1:0] incoming_q;
 
   always_comb begin
     if (row_rd.row == FIRST_ROW) begin
@@ -211,8 +273,10 @@ module sal_equalizer
   // --------------------------------------------------------------------------
   // Filter lanes
   // --------------------------------------------------------------------------
-  logic signed [LANE_W-1:0] product_i[ROW_TAPS];
-  logic signed [LANE_W-1:0] product_q[ROW_TAPS];
+  // The adder tree keeps its sixteen inputs at every size. Lanes past ROW_TAPS
+  // feed it zeros, which synthesis removes together with their adders.
+  logic signed [LANE_W-1:0] product_i[TREE_LANES];
+  logic signed [LANE_W-1:0] product_q[TREE_LANES];
 
   for (genvar lane = 0; lane < ROW_TAPS; lane++) begin : g_filter
     sal_eq_filter_lane u_lane (
@@ -222,6 +286,11 @@ module sal_equalizer
         .product_i(product_i[lane]),
         .product_q(product_q[lane])
     );
+  end
+
+  for (genvar lane = ROW_TAPS; lane < TREE_LANES; lane++) begin : g_spare
+    assign product_i[lane] = '0;
+    assign product_q[lane] = '0;
   end
 
   // --------------------------------------------------------------------------
@@ -322,51 +391,57 @@ module sal_equalizer
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [FILTER_LATENCY:1] slot_history;
+  logic [ENGINE_LATENCY:1] slot_history;
+  logic [ENGINE_LATENCY:1] row_history;
+  logic [ENGINE_LATENCY:1] writeback_history;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_history <= '0;
     end else begin
-      slot_history <= {slot_history[FILTER_LATENCY-1:1], slot.valid};
+      slot_history <= {slot_history[ENGINE_LATENCY-1:1], slot.valid};
     end
   end
 
-  row_0_with_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   slot.valid |-> row_rd.valid && row_rd.row == ROW_W'(0));
+  // Slot cycles that carry a row, counted from the slot start
+  always_comb begin
+    row_history       = '0;
+    writeback_history = '0;
+    for (int unsigned row = 1; row < NUM_ROWS; row++) begin
+      row_history[row] = slot_history[row];
+    end
+    for (int unsigned row = 0; row < NUM_ROWS; row++) begin
+      writeback_history[WRITEBACK_STAGE+row] = slot_history[WRITEBACK_STAGE+row];
+    end
+  end
 
-  row_1_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   slot.valid |=> row_rd.valid && row_rd.row == ROW_W'(1));
-
-  row_2_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   slot.valid |-> ##2 row_rd.valid && row_rd.row == ROW_W'(2));
+  for (genvar row = 0; row < NUM_ROWS; row++) begin : g_row_order
+    row_follows_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     slot.valid |-> ##row row_rd.valid && row_rd.row == ROW_W'(row));
+  end
 
   row_only_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   row_rd.valid |-> slot.valid || slot_history[1] || slot_history[2]);
+                   row_rd.valid |-> slot.valid || (|row_history));
 
   slot_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) slot.valid |=> !slot.valid ##1 !slot.valid);
 
   filter_after_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   slot.valid |-> ##FILTER_LATENCY filter_rsp.valid);
+                   slot.valid |-> ##ENGINE_LATENCY filter_rsp.valid);
 
   filter_only_for_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   filter_rsp.valid |-> slot_history[FILTER_LATENCY]);
+                   filter_rsp.valid |-> slot_history[ENGINE_LATENCY]);
 
   writeback_after_row :
   assert property (@(posedge clk) disable iff (!rst_n)
                    row_rd.valid |-> ##WRITEBACK_STAGE row_wb.valid);
 
   writeback_only_for_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   row_wb.valid |-> slot_history[WRITEBACK_STAGE] || slot_history[WRITEBACK_STAGE+1]
-                   || slot_history[WRITEBACK_STAGE+2]);
+  assert property (@(posedge clk) disable iff (!rst_n) row_wb.valid |-> |writeback_history);
 `endif
 
 endmodule

@@ -24,6 +24,28 @@ export VERILOG_DEFINES  = -DSAL_ASAP7
 export SDC_FILE         = $(SAL_ROOT)/syn/constraint.sdc
 
 # ============================================================================
+# Reduced sizes
+# ============================================================================
+# A unit too large for this machine is laid out from the same RTL with other
+# values of its size parameters. The equalizer keeps its three rows and pipeline
+# with two lanes per row, six taps in all, which synthesizes to 28,439 cells
+# against 211,083 at full size. Three lanes come to 42,203 cells, past the
+# 40,000 above which a unit is laid out reduced. SAL_PARAMS= on the command
+# line gives the full size.
+SAL_PARAMS_sal_equalizer = NUM_TAPS 6 ROW_TAPS 2
+
+SAL_PARAMS ?= $(SAL_PARAMS_$(SAL_UNIT))
+
+export VERILOG_TOP_PARAMS = $(SAL_PARAMS)
+
+# A reduced unit gets its own flow variant, named after its parameters,
+# because the flow does not rebuild a netlist when only parameters change.
+sal_space := $(subst ,, )
+ifneq ($(strip $(SAL_PARAMS)),)
+export FLOW_VARIANT = $(subst $(sal_space),_,$(strip $(SAL_PARAMS)))
+endif
+
+# ============================================================================
 # Synthesis
 # ============================================================================
 export SYNTH_HDL_FRONTEND = slang
@@ -61,7 +83,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # whichever needs more. Pins are placed on M4 and M5 two tracks (96 nm) apart,
 # so a side of S holds about 40 S pins, and each side leaves a third of the
 # slots free. Units with more cells are sized for about 50% utilization,
-# register-file macros included. The block is sized from its cell area.
+# register-file macros included. The block is sized from its cell area. A
+# reduced unit is looked up by its flow variant and otherwise gets the
+# utilization below.
 SAL_DIE_SIDE_sal_scheduler = 72
 SAL_DIE_SIDE_sal_egress    = 72
 SAL_DIE_SIDE_sal_ingress   = 90
@@ -71,7 +95,9 @@ SAL_DIE_SIDE_sal_control   = 140
 SAL_DIE_SIDE_sal_carrier   = 140
 SAL_DIE_SIDE_sal_equalizer = 245
 
-SAL_DIE_SIDE := $(SAL_DIE_SIDE_$(SAL_UNIT))
+SAL_DIE_SIDE_sal_equalizer_NUM_TAPS_6_ROW_TAPS_2 = 88
+
+SAL_DIE_SIDE := $(SAL_DIE_SIDE_$(SAL_UNIT)$(if $(SAL_PARAMS),_$(FLOW_VARIANT)))
 SAL_CORE_GAP := 1.08
 
 ifeq ($(SAL_DIE_SIDE),)
