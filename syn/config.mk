@@ -88,7 +88,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # utilization below.
 SAL_DIE_SIDE_sal_scheduler = 72
 SAL_DIE_SIDE_sal_egress    = 72
-SAL_DIE_SIDE_sal_ingress   = 90
+SAL_DIE_SIDE_sal_ingress   = 100
 SAL_DIE_SIDE_sal_context   = 130
 SAL_DIE_SIDE_sal_frontend  = 140
 SAL_DIE_SIDE_sal_control   = 140
@@ -109,3 +109,8 @@ export CORE_AREA = $(SAL_CORE_GAP) $(SAL_CORE_GAP) $(SAL_CORE_END) $(SAL_CORE_EN
 endif
 
 export MACRO_PLACE_HALO = 2 2
+
+# The ingress places its sample RAM macros by hand.
+ifeq ($(SAL_UNIT),sal_ingress)
+export MACRO_PLACEMENT_TCL = $(SAL_ROOT)/syn/sal_ingress_macros.tcl
+endif
