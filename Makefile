@@ -433,17 +433,22 @@ ser: $(BUILD_DIR)/top_smoke/status $(foreach snr,$(SER_POINTS),$(BUILD_DIR)/stim
 
 .PHONY: paper edge qam
 
-# Paper-mode stop-and-go flags of top_paper against the floating-point model
-# in ACQ, over the 2,000 symbols after the equalizer hold, outside continuous
-# integration. The trace of a passing top_paper run is reused, and at least
-# 99% of the flag components must agree.
+# Paper-mode flags in ACQ, outside continuous integration. The trace of a
+# passing top_paper run is reused. Every symbol after the equalizer hold is
+# recomputed in floating point from the Python model's bit-exact state before
+# it, once that model has matched the trace on every symbol, and a flag outside
+# the fixed-point bound that differs fails the target. The independent
+# floating-point run is printed first and never fails the target.
 PAPER_TRACE = $(BUILD_DIR)/top_paper/paper_ch00.txt
 PAPER_READY = $(and $(wildcard $(PAPER_TRACE)),$(filter PASS,$(shell cat $(BUILD_DIR)/top_paper/status 2>/dev/null)))
+PAPER_FLOAT = $(SER_FLOAT) --stim $(BUILD_DIR)/stim/paper --channel 0 --set loop_mode=0
 
 paper: $(if $(PAPER_READY),,$(BUILD_DIR)/top_paper/status) $(BUILD_DIR)/stim/paper/done
 	@[ "$$(cat $(BUILD_DIR)/top_paper/status)" = PASS ] || { echo "paper: top_paper failed"; exit 1; }
-	$(SER_FLOAT) --stim $(BUILD_DIR)/stim/paper --channel 0 --set loop_mode=0 \
-	  --compare-flags $(PAPER_TRACE) --flag-count 2000 --min-agree 0.99
+	@echo "paper: independent floating-point run, informative"
+	@$(PAPER_FLOAT) --compare-flags $(PAPER_TRACE) --flag-count 2000
+	@echo "paper: one-step comparison"
+	@$(PAPER_FLOAT) --one-step $(PAPER_TRACE)
 
 # Capture edge at 8 Msym/s in ACQ and in AUTO, and acquisition of 16- to
 # 256-QAM, outside continuous integration. Every symbol is checked against

@@ -697,11 +697,95 @@ block input and ``N0`` is the noise density in the same band.
 ======================================
 
 The floating-point model (``sal_float_model.py``) applies the same rules as
-this document without rounding. Two bounds relate the integer algorithm to it.
+this document on real numbers. Rounding is dropped, and the clamps that change
+behaviour are kept. Two requirements relate the integer algorithm to it.
+
+9.1 Symbol Error Rate
+---------------------
+
 After lock, the SNR at which the symbol error rate of 32-QAM on the documents'
 channel reaches 1e-3 must be within 0.3 dB of the floating-point model's,
 found for both by linear interpolation of log10(SER) against SNR between the
-two measured points that bracket 1e-3. In ``ACQ`` mode, run on the same
-stimulus from the same initialization, the stop-and-go flags must agree with
-the floating-point model's on at least 99% of the flag components of the
-2,000 symbols that follow the equalizer hold.
+two measured points that bracket 1e-3.
+
+9.2 Paper Mode
+--------------
+
+In ``ACQ`` mode the loop has gain one and no integrator. The phase accumulator
+must then equal the running sum of detector outputs on every symbol, from zero
+at every initialization (4.6), and the stop-and-go flags must match the
+floating-point model symbol for symbol within the fixed-point error stated
+below.
+
+The flags are compared one symbol at a time, because the gain-one loop turns
+the first flipped decision of two independent runs into a lasting phase
+difference. For every symbol whose ``age`` is at or above ``EQ_HOLD``, the
+floating-point model starts from the bit-exact state before the symbol: the
+taps (divided by 65536), the delay line, the pending gated error, flags, step
+size and leak shift, and the phase (``2 pi theta / 2^24`` radians). It applies
+the pending update, shifts in the symbol's two T/2 samples as the integer front
+end produced them, and computes ``Z`` and ``Zd`` with the phasor
+``exp(j theta)``. The decision and beta are taken from that ``Zd`` and rotated
+by the same phasor, which gives ``ed``, ``es``, both flags and the arcsine of
+``Zd * conj(D)``. Each result is compared with the integer result of the same
+symbol.
+
+The bounds below follow from the roundings and clamps of sections 3 and 4. They
+are derived, not fitted to a run, and each is evaluated per symbol in the
+integer units of its quantity (16-bit binary angle for ``eps``). ``x`` is the
+delay line after the shift, ``|Z|`` and ``|D|`` are magnitudes in the
+floating-point model, and ``c`` and ``s`` are the symbol's phasor::
+
+    dw   = 0                                   both pending flags clear
+         = 0.5 [mu > 0] + [leak > 0] + [clamp] otherwise
+    dZ   = dw * sum over j of (|x[j].i| + |x[j].q|) / 4096 + 0.5
+    dZd  = sqrt(2) * dZ * |c + js| / 16384 + |Z| * P + 0.5
+    ded  = dZ + |D| * P + 0.5
+    des  = dZ + sqrt(2) * B * P + 0.5
+    deps = 2^16 / (2 pi) * (asin(sqrt(2) dZd / |Zd|) + asin(sqrt(2) / r)
+           + 26 asin(sqrt(2) / (r - 14 sqrt(2))) + atan(2^-13)) + T
+
+``dw`` bounds the difference of one tap component after the update. It counts
+half a step for the rounding of ``d``, one step for the floor of the leak term
+and one step when a tap component is clamped in either model, because
+``sat18`` stops at 131071 and the real clamp at 131072. The filter rounding adds
+the last half step of ``dZ``. ``dZ``, ``dZd``, ``ded`` and ``des`` bound each
+component. ``r = |Zd| |D| / 4096`` is the magnitude of the detector's CORDIC
+input. The terms of ``deps`` cover the error of ``Zd``, the ``>>> 12`` of ``u``,
+the thirteen truncating CORDIC stages (each moves the vector by less than
+``sqrt(2)``, which shifts its angle and the final residual), the residual of the
+last stage and the rounding of the angle table. ``eps`` has no bound on a
+symbol where an ``asin`` argument reaches 1.
+
+The two constants are fixed by the tables of section 4.
+
+.. list-table:: Constants of the fixed-point bounds
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Definition
+   * - ``P``
+     - 4.084e-4
+     - largest ``|(c + js) / 16384 - exp(j 2 pi theta / 2^24)|`` over every
+       24-bit ``theta``, from the CORDIC of 4.1 at all 65,536 angles against
+       both ends of the 256-step span of ``theta`` that each angle covers
+   * - ``T``
+     - 2.677
+     - sum over ``i`` of ``|ATAN[i] - atan(2^-i) * 2^16 / (2 pi)|``
+
+A symbol is a slicer boundary case when a component of the real ``Zd`` lies
+within ``dZd`` of a slicer threshold ``(2j - L) G``, or, for 32-QAM and
+128-QAM, when ``| |Zd.i| - |Zd.q| | <= 2 dZd`` with both components within
+``dZd`` of the missing corners. A flag component is a boundary case when its
+symbol is a slicer boundary case, or when the real ``ed`` or ``es`` of that
+component lies within ``ded`` or ``des`` of zero. The requirement is:
+
+* Every flag component that is not a boundary case agrees with the integer
+  flag, and every decision outside the slicer boundary agrees.
+* ``eps`` lies within ``deps`` of the real arcsine on every symbol that has a
+  bound and is not a slicer boundary case.
+* ``Z``, ``Zd``, ``ed`` and ``es`` lie within their bounds. A bound that does
+  not hold fails the comparison.
+
+Boundary cases are allowed to differ and are reported as a count.

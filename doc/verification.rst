@@ -154,8 +154,10 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        and a commit of rate, step sizes or gains alone applies with no
        reacquire (fails, see the README)
    * - ``top_paper``
-     - ACQ mode for 20,000 symbols: the phase accumulator equals the running
-       sum of detector outputs on every symbol
+     - ACQ mode for 20,000 symbols: every output symbol matches the model, and
+       the model's phase accumulator equals the running sum of its detector
+       outputs on every symbol. The model's flags, ``eps`` and ``theta`` are
+       written out for ``make paper``.
 
 2.1 Abnormal Conditions
 -----------------------
@@ -237,8 +239,8 @@ adds a row in its place.
 4 Long Runs
 ===========
 
-Two targets run the long acceptance sets outside continuous integration. Both
-check every symbol against the model.
+Three targets run the long acceptance sets outside continuous integration.
+Every symbol of their top-level runs is checked against the model.
 
 .. list-table:: Long runs
    :header-rows: 1
@@ -254,7 +256,22 @@ check every symbol against the model.
        about 210,000 symbols per point after lock, and the SNR at SER 1e-3 by
        linear interpolation of log10(SER) against SNR between the two points
        that bracket it, for the RTL and the floating-point model alike
+   * - ``make paper``
+     - the paper-mode flags of *Salerno-DEMOD Per-Channel Algorithm*, section
+       9.2, by one-step comparison on every symbol of ``top_paper`` after the
+       equalizer hold: the components that agree outside the fixed-point
+       bound, the boundary cases, ``eps`` against its bound and the largest
+       ratio of each difference to its bound
 
-The flag comparison of paper mode against the floating-point model, the
-capture-edge runs at 8 Msym/s and the acquisition of 16-, 64-, 128- and 256-QAM
-at the top level are not written. Their float-model figures are in the README.
+``make paper`` takes the bit-exact state of every symbol from the Python
+reference model run on the ``paper`` stimulus, after checking that its flags,
+``eps`` and ``theta`` equal the class model's trace of ``top_paper`` on every
+symbol. The RTL is tied to the class model by the output comparison of
+``top_paper`` (hard and soft decisions and lock on every symbol), not by a
+comparison of its flags. An independent floating-point run over the 2,000
+symbols after the hold is printed as well, for information only, because the
+gain-one loop carries its first flipped decision into every later symbol.
+
+The capture-edge runs at 8 Msym/s and the acquisition of 16-, 64-, 128- and
+256-QAM at the top level are not written. Their float-model figures are in the
+README.

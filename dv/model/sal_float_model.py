@@ -721,6 +721,329 @@ def compare_flags(model_flags, trace_flags, first, count):
             "fraction": (agree_i + agree_q) / (2.0 * count)}
 
 
+# ============================================================================
+# One-step comparison
+# ============================================================================
+PHASE_FULL   = float(2 ** 24)
+PHASOR_UNITY = 16384.0
+ANGLE_UNITS  = ANGLE16 / TWO_PI
+SQRT2        = math.sqrt(2.0)
+FLOAT_SLACK  = 1e-6
+CORDIC_TRUNC = 13
+FAIL_SHOWN   = 10
+
+
+def read_paper_trace(path):
+    """Per-symbol (flag_i, flag_q, eps, theta) from "symbol flag_i flag_q eps theta lock"."""
+    trace = {}
+    for number, line in enumerate(pathlib.Path(path).read_text().split("\n"), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        try:
+            symbol, flag_i, flag_q, eps, theta = (int(v) for v in line.split()[:5])
+        except ValueError:
+            raise ValueError(f"{path}:{number}: unparsed line '{line}'") from None
+        if flag_i not in (0, 1) or flag_q not in (0, 1) or symbol in trace:
+            raise ValueError(f"{path}:{number}: bad or repeated symbol '{line}'")
+        trace[symbol] = (flag_i, flag_q, eps, theta)
+    if sorted(trace) != list(range(len(trace))):
+        raise ValueError(f"{path}: symbols are not numbered from 0 without gaps")
+    return trace
+
+
+def read_sample_words(path):
+    samples = read_samples(path)
+    return [(int(x.real), int(x.imag)) for x in samples.tolist()]
+
+
+def phasor_error_bound(ref):
+    """Largest |CORDIC phasor - exp(j theta)| over every 24-bit theta.
+
+    The distance from a fixed point to an arc shorter than half a circle
+    peaks at one of its ends, so the two ends of every 256-step bin of theta
+    that share a 16-bit CORDIC angle are enough.
+    """
+    worst = 0.0
+    for angle in range(1 << 16):
+        cos, sin = ref.rotate_phasor(angle << 8)
+        fixed = complex(cos, sin) / PHASOR_UNITY
+        for low in (0, 255):
+            exact = phasor(TWO_PI * ((angle << 8) + low) / PHASE_FULL)
+            worst = max(worst, abs(fixed - exact))
+    return worst
+
+
+def vectoring_table_error(ref):
+    """Sum of the rounding errors of the CORDIC angle table, 16-bit units."""
+    return sum(abs(step - math.atan(2.0 ** -stage) * ANGLE_UNITS)
+               for stage, step in enumerate(ref.ATAN))
+
+
+def traced_channel(ref, settings):
+    """A twin channel whose results carry the engine state before the symbol."""
+
+    class TracedEngine(ref.Engine):
+        def symbol(self, older, newer, cfg, glb):
+            before = {"taps": list(self.taps), "delay": list(self.delay),
+                      "state": dict(self.st)}
+            out = super().symbol(older, newer, cfg, glb)
+            out["before"] = before
+            return out
+
+    channel = ref.Channel(settings)
+    channel.engine = TracedEngine()
+    return channel
+
+
+def twin_symbols(ref, samples, cfg):
+    """Run the twin front end and channel, yielding (older, newer, result)."""
+    front = ref.FrontEnd(int(cfg.agc_target), cfg.agc_shift, cfg.tr_kp, cfg.tr_ki,
+                         cfg.agc_fast_len, cfg.agc_fast_shift)
+    settings = {name: getattr(cfg, name) for name in ref.CONFIG_FIELDS}
+    thresholds = {name: int(getattr(cfg, name)) for name in ref.GLOBAL_FIELDS}
+    channel = traced_channel(ref, settings)
+    queue = []
+    for sample in samples:
+        queue.extend(front.push(sample))
+        while len(queue) >= 2:
+            older, newer = queue[0], queue[1]
+            queue = queue[2:]
+            yield older, newer, channel.symbol(older, newer, thresholds)
+
+
+def float_step(before, older, newer, code):
+    """Symbol in floating point from the bit-exact state before it."""
+    state = before["state"]
+    taps = np.array([complex(*w) for w in before["taps"]]) / TAP_UNITY
+    delay = np.array([complex(*x) for x in before["delay"]])
+    sat = 0
+    if state["pend_flags"]:
+        taps, sat = tap_update(taps, delay, complex(state["g_i"], state["g_q"]),
+                               state["pend_mu"], state["pend_leak"])
+    delay = shift_in(delay, complex(*older), complex(*newer))
+    z = fir(taps, delay)
+    rot = phasor(TWO_PI * state["theta"] / PHASE_FULL)
+    zd = derotate(z, rot)
+    n_i, n_q, decision, beta_vec = slicer(zd, code)
+    ed = z - decision * rot
+    es = z - beta_vec * rot
+    return {"sat": sat, "z": z, "zd": zd, "hard": (n_i, n_q), "decision": decision,
+            "ed": ed, "es": es,
+            "flags": ((ed.real < 0) == (es.real < 0), (ed.imag < 0) == (es.imag < 0)),
+            "eps": arcsine_detector(zd, decision)}
+
+
+def fixed_step(ref, out, code):
+    """Bit-exact decision, errors and detector inputs of one twin result."""
+    levels, grid, beta, _, _ = ref.CONSTELLATIONS[code]
+    z = (out["z_i"], out["z_q"])
+    zd = (out["zd_i"], out["zd_q"])
+    decision = tuple((2 * n - levels + 1) * grid for n in (out["hard_i"], out["hard_q"]))
+    sato = tuple(-beta if v < 0 else beta for v in zd)
+    dec_rot = ref.rotate_by_phasor(decision, out["cos"], out["sin"])
+    sato_rot = ref.rotate_by_phasor(sato, out["cos"], out["sin"])
+    return {"z": complex(*z), "zd": complex(*zd), "hard": (out["hard_i"], out["hard_q"]),
+            "decision": complex(*decision),
+            "ed": complex(z[0] - dec_rot[0], z[1] - dec_rot[1]),
+            "es": complex(z[0] - sato_rot[0], z[1] - sato_rot[1]),
+            "flags": (bool(out["flags"] & 1), bool(out["flags"] & 2)),
+            "phasor": complex(out["cos"], out["sin"]) / PHASOR_UNITY, "eps": out["eps"]}
+
+
+def step_bounds(before, older, newer, out, real, code, phasor_bound, table_error):
+    """Per-component bounds on |bit-exact - real| for Z, Zd, ed, es and eps."""
+    state = before["state"]
+    levels, grid, beta, corner, _ = CONSTELLATIONS[code]
+
+    # taps, Z
+    tap_error = 0.0
+    if state["pend_flags"]:
+        tap_error = ((0.5 if state["pend_mu"] else 0.0) + (1.0 if state["pend_leak"] else 0.0) +
+                     (1.0 if out["sat_count"] or real["sat"] else 0.0))
+    delay = [newer, older] + before["delay"][:NUM_TAPS - 2]
+    spread = sum(abs(x[0]) + abs(x[1]) for x in delay) / 4096.0
+    z_bound = tap_error * spread + 0.5 + FLOAT_SLACK
+
+    # Zd, ed, es
+    fixed_phasor = abs(complex(out["cos"], out["sin"])) / PHASOR_UNITY
+    zd_bound = SQRT2 * z_bound * fixed_phasor + abs(real["z"]) * phasor_bound + 0.5
+    ed_bound = z_bound + abs(real["decision"]) * phasor_bound + 0.5
+    es_bound = z_bound + SQRT2 * beta * phasor_bound + 0.5
+
+    # slicer boundaries, including the corner fold
+    zd = real["zd"]
+    thresholds = [(2 * j - levels) * grid for j in range(1, levels)]
+    near = any(abs(v - t) <= zd_bound for v in (zd.real, zd.imag) for t in thresholds)
+    if corner is not None:
+        edge = (corner - 1) * grid
+        near = near or (abs(zd.real) + zd_bound >= edge and abs(zd.imag) + zd_bound >= edge and
+                        abs(abs(zd.real) - abs(zd.imag)) <= 2.0 * zd_bound)
+
+    # eps: Zd error, the >>> 12 of u, thirteen truncated CORDIC stages, the
+    # residual angle of the last stage and the angle table
+    eps_bound = None
+    zd_fixed = abs(complex(out["zd_i"], out["zd_q"]))
+    scaled = zd_fixed * abs(real["decision"]) / 4096.0
+    least = scaled - (CORDIC_TRUNC + 1) * SQRT2
+    if zd_fixed > 0.0 and least > 0.0:
+        ratios = (SQRT2 * zd_bound / zd_fixed, SQRT2 / scaled, SQRT2 / least)
+        if max(ratios) < 1.0:
+            eps_bound = (ANGLE_UNITS * (math.asin(ratios[0]) + math.asin(ratios[1]) +
+                                        2 * CORDIC_TRUNC * math.asin(ratios[2]) +
+                                        math.atan(2.0 ** -CORDIC_TRUNC)) +
+                         table_error + FLOAT_SLACK)
+    return {"z": z_bound, "zd": zd_bound, "ed": ed_bound, "es": es_bound, "eps": eps_bound,
+            "slicer": near}
+
+
+def one_step_compare(stim, channel, cfg, trace_path):
+    """Twin against the class-model trace, then every symbol after the hold
+    recomputed in floating point from the twin's state before it."""
+    import sal_model_ref as ref
+
+    stim = pathlib.Path(stim)
+    trace = read_paper_trace(trace_path)
+    code = ref.constellation(cfg.qam)
+    phasor_bound = phasor_error_bound(ref)
+    table_error = vectoring_table_error(ref)
+    samples = read_sample_words(stim / f"ch{channel:02d}_samples.hex")
+
+    tally = {"symbols": 0, "twin_differ": 0, "twin_first": None, "held": 0, "compared": 0,
+             "first": None, "last": None, "outside": 0, "outside_agree": 0, "boundary": 0,
+             "boundary_agree": 0, "boundary_slicer": 0, "agree_i": 0, "agree_q": 0,
+             "slicer": 0,
+             "hard_differ": 0, "eps_checked": 0, "eps_unbounded": 0, "eps_outside": 0,
+             "bound_broken": 0}
+    worst = {"z": 0.0, "zd": 0.0, "ed": 0.0, "es": 0.0, "eps": 0.0}
+    largest = {"z": 0.0, "ed": 0.0, "es": 0.0}
+    failures = []
+
+    for older, newer, out in twin_symbols(ref, samples, cfg):
+        k = out["index"]
+        tally["symbols"] += 1
+
+        # twin against the class model
+        model = trace.get(k)
+        mine = (out["flags"] & 1, out["flags"] >> 1, out["eps"], out["theta_in"])
+        if model != mine:
+            tally["twin_differ"] += 1
+            if tally["twin_first"] is None:
+                tally["twin_first"] = (k, model, mine)
+        if out["hold"]:
+            tally["held"] += 1
+            continue
+
+        # one step in floating point
+        before = out["before"]
+        real = float_step(before, older, newer, code)
+        fixed = fixed_step(ref, out, code)
+        bound = step_bounds(before, older, newer, out, real, code, phasor_bound, table_error)
+        tally["compared"] += 1
+        tally["first"] = k if tally["first"] is None else tally["first"]
+        tally["last"] = k
+        for name in largest:
+            largest[name] = max(largest[name], bound[name])
+
+        # bound check on the quantities that decide the flags
+        checks = [("z", fixed["z"] - real["z"])]
+        same_decision = fixed["hard"] == real["hard"]
+        if same_decision:
+            checks += [("zd", fixed["zd"] - real["zd"]), ("ed", fixed["ed"] - real["ed"]),
+                       ("es", fixed["es"] - real["es"])]
+        for name, error in checks:
+            ratio = max(abs(error.real), abs(error.imag)) / bound[name]
+            worst[name] = max(worst[name], ratio)
+            if ratio > 1.0:
+                tally["bound_broken"] += 1
+                failures.append(f"symbol {k}: |{name} bit-exact - real| {abs(error):.3f} "
+                                f"over the bound {bound[name]:.3f}")
+
+        # decisions
+        if bound["slicer"]:
+            tally["slicer"] += 1
+        elif not same_decision:
+            tally["hard_differ"] += 1
+            failures.append(f"symbol {k}: decision bit-exact {fixed['hard']}, real {real['hard']}, "
+                            f"Zd {real['zd']:.1f}, bound {bound['zd']:.2f}")
+
+        # flags
+        for part, name in enumerate(("i", "q")):
+            agree = fixed["flags"][part] == real["flags"][part]
+            tally["agree_" + name] += int(agree)
+            ed = (real["ed"].real, real["ed"].imag)[part]
+            es = (real["es"].real, real["es"].imag)[part]
+            if bound["slicer"] or abs(ed) <= bound["ed"] or abs(es) <= bound["es"]:
+                tally["boundary"] += 1
+                tally["boundary_agree"] += int(agree)
+                tally["boundary_slicer"] += int(bound["slicer"])
+                continue
+            tally["outside"] += 1
+            tally["outside_agree"] += int(agree)
+            if not agree:
+                failures.append(f"symbol {k} flag_{name}: bit-exact {int(fixed['flags'][part])}, "
+                                f"real {int(real['flags'][part])}, ed {ed:.2f} es {es:.2f}, "
+                                f"bounds {bound['ed']:.2f} {bound['es']:.2f}")
+
+        # detector
+        if bound["slicer"] or bound["eps"] is None:
+            tally["eps_unbounded"] += 1
+        else:
+            tally["eps_checked"] += 1
+            gap = abs(fixed["eps"] - real["eps"])
+            worst["eps"] = max(worst["eps"], gap / bound["eps"])
+            if gap > bound["eps"]:
+                tally["eps_outside"] += 1
+                failures.append(f"symbol {k}: eps bit-exact {fixed['eps']}, "
+                                f"real {real['eps']:.2f}, bound {bound['eps']:.2f}")
+
+    if tally["symbols"] != len(trace):
+        failures.append(f"twin gives {tally['symbols']} symbols, the trace {len(trace)}")
+    if tally["twin_differ"]:
+        failures.append(f"twin and class model differ on {tally['twin_differ']} symbols, first "
+                        f"(symbol, model, twin) {tally['twin_first']}")
+    if tally["compared"] == 0:
+        failures.append("no symbol after the hold")
+    return {"tally": tally, "worst": worst, "largest": largest, "failures": failures,
+            "phasor_bound": phasor_bound, "table_error": table_error}
+
+
+def print_one_step(result):
+    tally = result["tally"]
+    worst = result["worst"]
+    largest = result["largest"]
+    compared = 2 * tally["compared"]
+    agree = tally["agree_i"] + tally["agree_q"]
+    print(f"one-step: twin against the class model, {tally['symbols'] - tally['twin_differ']} "
+          f"of {tally['symbols']} symbols identical (flags, eps, theta)")
+    print(f"one-step: symbols {tally['first']} to {tally['last']} outside the hold, "
+          f"{tally['compared']} symbols, {compared} flag components ({tally['held']} held)")
+    print(f"one-step: phasor error {result['phasor_bound']:.3e}, angle table error "
+          f"{result['table_error']:.3f}, largest bounds Z {largest['z']:.2f} "
+          f"ed {largest['ed']:.2f} es {largest['es']:.2f}")
+    print(f"one-step: worst error over bound Z {worst['z']:.3f} Zd {worst['zd']:.3f} "
+          f"ed {worst['ed']:.3f} es {worst['es']:.3f} eps {worst['eps']:.3f}")
+    print(f"one-step: {tally['slicer']} symbols within the bound of a slicer boundary, "
+          f"{tally['hard_differ']} decisions differ outside it")
+    outside = tally["outside"]
+    print(f"one-step: components outside the bound, {tally['outside_agree']} of {outside} agree "
+          f"({100.0 * tally['outside_agree'] / max(outside, 1):.2f}%)")
+    print(f"one-step: boundary components {tally['boundary']} ({tally['boundary_slicer']} at a "
+          f"slicer boundary), {tally['boundary_agree']} agree, "
+          f"{tally['boundary'] - tally['boundary_agree']} differ")
+    print(f"one-step: all components, {agree} of {compared} agree "
+          f"({100.0 * agree / max(compared, 1):.2f}%), flag_i {tally['agree_i']}, "
+          f"flag_q {tally['agree_q']}")
+    print(f"one-step: eps within its bound on {tally['eps_checked'] - tally['eps_outside']} of "
+          f"{tally['eps_checked']} symbols, {tally['eps_unbounded']} without a bound")
+    for line in result["failures"][:FAIL_SHOWN]:
+        print(f"one-step: {line}")
+    if len(result["failures"]) > FAIL_SHOWN:
+        print(f"one-step: {len(result['failures']) - FAIL_SHOWN} more failures")
+    passed = not result["failures"]
+    print(f"one-step: {'PASS' if passed else 'FAIL'}")
+    return 0 if passed else 1
+
+
 def parse_force(text, after_lock):
     fields = text.split(":")
     force = Force(symbol=int(fields[0]), after_lock=after_lock)
@@ -756,6 +1079,11 @@ def main(argv=None):
     parser.add_argument("--min-agree", type=float,
                         help="exit with status 1 when the agreeing fraction of flag "
                              "components is below this")
+    parser.add_argument("--one-step", metavar="TRACE",
+                        help="recompute every symbol after the hold in floating point from "
+                             "the bit-exact state before it, check the twin against a "
+                             "class-model trace (symbol flag_i flag_q eps theta ...) and exit "
+                             "with status 1 when a flag outside the fixed-point bound differs")
     args = parser.parse_args(argv)
 
     overrides = parse_overrides(args.set)
@@ -763,6 +1091,12 @@ def main(argv=None):
         order = read_constellation(pathlib.Path(args.stim) / f"ch{args.channel:02d}_symbols.txt")
         overrides["qam"] = QAM_CODE[order or 32]
     cfg = Config(**overrides)
+    if args.one_step:
+        try:
+            return print_one_step(one_step_compare(args.stim, args.channel, cfg, args.one_step))
+        except (OSError, ValueError) as error:
+            print(f"one-step: FAIL, {error}")
+            return 1
     force = None
     if args.force:
         force = parse_force(args.force, False)
