@@ -464,16 +464,20 @@ edge: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_edge8/done
 	done
 	@echo "edge: every symbol matches the model"
 
-qam: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_qam/done
-	@mkdir -p $(QAM_DIR)
-	@if $(call top_run,+test=qam +seed=19 +stim=$(BUILD_DIR)/stim/acq_qam +out=$(QAM_DIR),$(QAM_DIR)/run.log); then \
-	  grep '^OUTCOME' $(QAM_DIR)/run.log; \
-	  echo "qam: every symbol matches the model"; \
-	else \
-	  tail -n 20 $(QAM_DIR)/run.log; \
-	  echo "qam: FAIL"; \
-	  exit 1; \
-	fi
+# The documents' echo channel first, then the weakened echoes of acq_qam_mild
+qam: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_qam/done $(BUILD_DIR)/stim/acq_qam_mild/done
+	@for case in acq_qam acq_qam_mild; do \
+	  mkdir -p $(QAM_DIR)/$$case; \
+	  if ! { $(call top_run,+test=qam +seed=19 +stim=$(BUILD_DIR)/stim/$$case \
+	      +out=$(QAM_DIR)/$$case,$(QAM_DIR)/run_$$case.log); }; then \
+	    tail -n 20 $(QAM_DIR)/run_$$case.log; \
+	    echo "qam: $$case FAIL"; \
+	    exit 1; \
+	  fi; \
+	  echo "qam: $$case"; \
+	  grep '^OUTCOME' $(QAM_DIR)/run_$$case.log; \
+	done
+	@echo "qam: every symbol matches the model"
 
 # Constrained-random scenarios, one test per seed, each drawing its channels,
 # partitions, sink and events from the seed
