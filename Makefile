@@ -132,7 +132,7 @@ TESTS += sal_engine
 sal_engine_TOP   := tb_sal_engine
 sal_engine_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
   rtl/sal_eq_filter_lane.sv rtl/sal_eq_update_lane.sv rtl/sal_equalizer.sv \
-  rtl/sal_phasor.sv rtl/sal_slicer.sv rtl/sal_detector.sv rtl/sal_stop_and_go.sv \
+  rtl/sal_phasor.sv rtl/sal_slicer.sv rtl/sal_trial_slicer.sv rtl/sal_detector.sv rtl/sal_stop_and_go.sv \
   rtl/sal_phase_loop.sv rtl/sal_lock_detector.sv rtl/sal_carrier.sv \
   dv/model/sal_model_pkg.sv dv/unit/engine/tb_sal_engine.sv
 sal_engine_FLAGS := +incdir+dv/model
@@ -509,7 +509,7 @@ SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
 # Tests that fail on a known issue of the README. They run and report like
 # every other test, and their failure is printed but does not fail the target.
-KNOWN_FAILING := top_false_acq top_mode_change
+KNOWN_FAILING := top_false_acq
 
 test: $(foreach test,$(TESTS),$(BUILD_DIR)/$(test)/status)
 	@passed=0; failed=0; known=0; \

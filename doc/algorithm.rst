@@ -478,17 +478,36 @@ Updates are applied in the order below, and the state written back is the
 result. Widths are those of the state array in ``sal_pkg``, and no sum can
 overflow its field. ``H`` is ``min(PLATEAU_HORIZON, 4)``.
 
+The rotated-grid statistic slices two trial points, the derotated sample
+``Zd`` of 4.2 turned by +18 and -18 degrees. With ``C = 31164`` and
+``S = 10126`` (``TRIAL_COS`` and ``TRIAL_SIN``, cos and sin of 18 degrees in
+Q15) the four products ``Zd.i * C``, ``Zd.q * S``, ``Zd.i * S`` and
+``Zd.q * C`` serve both points::
+
+    zp.i = sat16(round(Zd.i * C - Zd.q * S, 15))      # +18 degrees
+    zp.q = sat16(round(Zd.i * S + Zd.q * C, 15))
+    zm.i = sat16(round(Zd.i * C + Zd.q * S, 15))      # -18 degrees
+    zm.q = sat16(round(Zd.q * C - Zd.i * S, 15))
+
+Each trial point ``zt`` is sliced exactly as in 4.3, corner fold included,
+giving the decision ``Dt``. Its error ``t = sat16(zt - Dt)`` per component and
+its power ``qt = min((t.i^2 + t.q^2) >> PWR_SHIFT[qam], 2^21 - 1)`` are formed
+in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
+``zm``.
+
 ::
 
-    q           = min((e.i^2 + e.q^2) >> PWR_SHIFT[qam], 2^21 - 1)
-    eps_sum    += eps
-    eps_sq_sum += (eps * eps) >> 8
-    pwr64      += q
-    pwr256     += q
-    sat_sum     = min(sat_sum + sat, 65535)
-    flag_sum   += f.i + f.q
-    declare     = 0
-    lock_now    = 0
+    q            = min((e.i^2 + e.q^2) >> PWR_SHIFT[qam], 2^21 - 1)
+    eps_sum     += eps
+    eps_sq_sum  += (eps * eps) >> 8
+    pwr64       += q
+    trial_pos64 += qt(+18)
+    trial_neg64 += qt(-18)
+    pwr256      += q
+    sat_sum      = min(sat_sum + sat, 65535)
+    flag_sum    += f.i + f.q
+    declare      = 0
+    lock_now     = 0
 
     if win_count[5:0] == 63:                      # end of a 64-symbol window
         mean     = eps_sum >>> 6
@@ -499,7 +518,12 @@ overflow its field. ``H`` is ``min(PLATEAU_HORIZON, 4)``.
             lock_run = good ? min(lock_run + 1, 2) : 0
             lock_now = (lock_run == 2)
         seed     = wrap24(eps_sum * 4)            # mean eps as a 24-bit angle
-        eps_sum = eps_sq_sum = pwr64 = 0
+        trial    = min(trial_pos64, trial_neg64)
+        rotated  = trial <= LOCK_PWR and trial < (pwr64 >> 1)
+        trial_run = rotated ? min(trial_run + 1, 2) : 0
+        if trial_run == 2:
+            declare = 1
+        eps_sum = eps_sq_sum = pwr64 = trial_pos64 = trial_neg64 = 0
 
     if win_count == 255:                          # end of a 256-symbol window
         if locked:
@@ -523,7 +547,7 @@ overflow its field. ``H`` is ``min(PLATEAU_HORIZON, 4)``.
     age       = min(age + 1, 4095)
 
     if declare:
-        locked = 0, lock_run = 0, bad_run = 0, acq_windows = 0
+        locked = 0, lock_run = 0, bad_run = 0, trial_run = 0, acq_windows = 0
     elif lock_now:
         locked = 1, lock_run = 0, bad_run = 0, acq_windows = 0
         if loop_mode == AUTO:
@@ -543,6 +567,20 @@ standing rotation of up to pi/18 and does not separate a true lock from a
 gain-one modes and on the decision-error power in the modes that run a PI loop
 from the start. A rotated constellation that is not a symmetry of the grid has
 a large decision-error power, so a 72-degree state cannot qualify there.
+
+The rotated-grid statistic declares a constellation that has converged at an
+angle off the grid, which the spread of ``eps`` can accept as a lock and
+which the decision-error power alone cannot tell from an equalizer that has
+not converged yet. A converged constellation turned by about 18 degrees from
+a quarter turn slices well at one of the two trial angles, so its trial power
+falls to the level of a lock while the grid's own decision error stays high.
+An unconverged or noisy input slices equally badly at every angle. A 72-degree
+state lies exactly 18 degrees from a quarter turn. The window counts as
+rotated only when the better trial angle has less than half the grid's
+power, so the standing lag of a gain-one lock, which sits about halfway
+between the grid and a trial angle, does not count. The test runs at every
+64-symbol window in every mode, locked or not, and two rotated windows in a
+row declare.
 
 The plateau rule catches a channel that settles into a false state without
 ever locking. It is armed by symbol count rather than by a power level,
@@ -618,7 +656,8 @@ the symbol that follows it. Other channels are not affected.
 
 The reset values of the thresholds, the aids and the acquisition gains were set
 on the floating-point model over the acquisition set of the verification
-document.
+document. ``LOCK_PWR`` also bounds the trial power of the rotated-grid
+statistic, which has no threshold of its own.
 
 6 Initialization
 ================
@@ -648,6 +687,9 @@ is the first symbol processed with the initial context.
      - 0
      - 0
    * - window statistics, ``win_count``, ``lock_run``, ``bad_run``, ``acq_windows``
+     - zero
+     - zero
+   * - ``trial_pos64``, ``trial_neg64``, ``trial_run``
      - zero
      - zero
    * - ``pwr_hist``

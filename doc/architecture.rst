@@ -291,8 +291,11 @@ three row sums are accumulated into ``Z``.
 The phasor CORDIC starts from ``theta`` in the slot header at slot start and
 runs in the shadow of the filter. When ``Z`` arrives it is derotated, sliced,
 and in parallel the rotated decision and beta form the flags and gated error
-while the detector product and the vectoring CORDIC form ``eps``. The phase
-loop and lock detector then produce the next state, and the symbol retires.
+while the detector product and the vectoring CORDIC form ``eps``. Beside the
+slicer, two trial slicers take ``Zd`` turned by +18 and -18 degrees, from four
+products shared by both points, and form the trial powers of the rotated-grid
+statistic. The phase loop and lock detector then produce the next state, and
+the symbol retires.
 
 Every choice that depends only on the channel's state and configuration is
 made at slot start and carried in the slot header: the loop form and its
@@ -304,7 +307,9 @@ go negative. The decision-error power is shifted by the constellation's
 ``PWR_SHIFT`` and clamped in one extra stage of the flag pipeline, which uses
 two of the spare cycles before the pending update is needed, so the retire
 latency of 27 cycles and the turnaround of 33 are unchanged. The state array
-grew by 102 bits per channel for ``pwr_hist`` and ``age``.
+grew by 102 bits per channel for ``pwr_hist`` and ``age``, and by 58 bits more
+for the rotated-grid statistic (``trial_pos64`` and ``trial_neg64`` of 28 bits
+each and the 2-bit ``trial_run``).
 
 9 Egress
 ========

@@ -161,8 +161,16 @@ the test or run that covers it.
        alone: the power stays flat for 3,000 to 6,000 symbols before the
        equalizer converges. The reset values (arm 4,095, horizon 4) restart no
        run that locks, and the first declaration can come at symbol 5,887.
-       The miss is a known issue of the README.
-     - ``top_false_acq`` (fails), ``make acquire``
+       A rotated-grid statistic now declares a constellation that has
+       converged off the grid, in every mode, locked or not: two trial
+       slicers at +18 and -18 degrees, and two windows in a row whose better
+       trial power is within ``LOCK_PWR`` and below half the decision-error
+       power. On the floating-point model it fires on no run of the
+       acquisition set or the other constellations in any mode. It does not
+       reach the state forced at symbol 1,000, because the equalizer has not
+       converged there and every trial angle slices as badly as the grid
+       until lock. The miss is a known issue of the README.
+     - ``top_false_acq`` (fails), ``model_check``, ``make acquire``
    * - 20
      - A committed change of loop mode on a locked channel kept the loop state
        of the old mode, giving cycle slips (ACQ to TRK at 130 kHz) or a false
@@ -172,8 +180,9 @@ the test or run that covers it.
        at its pick with the delay line kept. Rate, step size and gain changes
        apply with no reacquire.
      - ``top_mode_change`` (every pair gives one reacquire and no
-       declaration; one ACQ relock onto a rotated state fails, see the
-       README)
+       declaration). An ACQ relock whose 256-symbol window reads 21 degrees
+       off the grid holds a quarter-turn slip, and every 64-symbol part of it
+       sits on the grid, so the test judges each part.
    * - 21
      - Ingress read a sample word in the cycle its other half was written,
        relying on the register-file macro to return the old row, which a real

@@ -59,7 +59,9 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - common blocks against queue and array models written in the
        testbenches, with reset in mid-traffic
    * - ``model_check``
-     - the SystemVerilog model against the Python model on random vectors
+     - the SystemVerilog model against the Python model on random vectors,
+       which reach every loop mode, plateau, unlock and rotated-grid
+       declarations and taps deposits turned by 72 degrees
    * - ``sal_frontend``
      - the front end against the model on sixteen channels, with per-channel
        resets at random offsets of passes, and its service rate
@@ -147,12 +149,17 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        bystanders are identical to their solo runs
    * - ``top_false_acq``
      - a 72-degree taps state at symbol 1,000 of acquisition, in AUTO and
-       AUTO_GAIN1, declared within 2,000 symbols (fails, see the README)
+       AUTO_GAIN1, declared or back on the grid within 2,000 symbols and
+       never shown locked off the grid (fails, see the README)
    * - ``top_mode_change``
      - every pair of loop modes committed on a locked channel gives exactly
-       one reacquire and no declaration, a constellation change reacquires,
-       and a commit of rate, step sizes or gains alone applies with no
-       reacquire (fails, see the README)
+       one reacquire and no declaration before the channel locks again, a
+       constellation change reacquires, and a commit of rate, step sizes or
+       gains alone applies with no reacquire; a relock may be declared, and
+       in the 256 symbols up to 511 symbols after the channel's last lock
+       before the next commit, every 64-symbol part that correlates with the
+       input at 0.9 or more must sit within 9 degrees of the grid (a weaker
+       part holds a quarter-turn slip)
    * - ``top_paper``
      - ACQ mode for 20,000 symbols: the phase accumulator equals the running
        sum of detector outputs on every symbol

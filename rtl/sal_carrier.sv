@@ -21,11 +21,13 @@ module sal_carrier
   // Stage map, in cycles after slot start
   // --------------------------------------------------------------------------
   localparam int unsigned PHASOR_LATENCY = 8;
+  localparam int unsigned TRIAL_LATENCY = 8;
   localparam int unsigned DEROTATE_STAGE = FILTER_LATENCY;
   localparam int unsigned SLICE_STAGE = DEROTATE_STAGE + 2;
   localparam int unsigned DETECT_STAGE = SLICE_STAGE + 2;
   localparam int unsigned ERROR_STAGE = DETECT_STAGE + 3;
   localparam int unsigned POWER_STAGE = DETECT_STAGE + 6;
+  localparam int unsigned TRIAL_STAGE = SLICE_STAGE + TRIAL_LATENCY;
   localparam int unsigned UPDATE_STAGE = DETECT_STAGE + 8;
   localparam int unsigned RETIRE_STAGE = UPDATE_STAGE + 2;
   localparam int unsigned CARRIER_LATENCY = RETIRE_STAGE + 1;
@@ -36,6 +38,7 @@ module sal_carrier
   localparam int unsigned ZD_HOLD = DETECT_STAGE - SLICE_STAGE;
   localparam int unsigned ERROR_HOLD = UPDATE_STAGE - ERROR_STAGE;
   localparam int unsigned POWER_HOLD = UPDATE_STAGE - POWER_STAGE;
+  localparam int unsigned TRIAL_HOLD = UPDATE_STAGE - TRIAL_STAGE;
   localparam int unsigned SYMBOL_HOLD = RETIRE_STAGE - DETECT_STAGE;
 
   // A header is read for the last time in RETIRE_STAGE, and slots are at
@@ -68,6 +71,15 @@ module sal_carrier
 
   if (PHASOR_LATENCY > DEROTATE_STAGE) begin : g_phasor_check
     $error("sal_carrier: phasor latency %0d exceeds the filter latency", PHASOR_LATENCY);
+  end
+
+  // The trial powers share the power shift read for the decision error
+  if (TRIAL_STAGE != POWER_STAGE) begin : g_trial_check
+    $error(
+        "sal_carrier: trial powers at stage %0d, decision-error power at %0d",
+        TRIAL_STAGE,
+        POWER_STAGE
+    );
   end
 
   typedef logic [HEADER_INDEX_W-1:0] header_index_t;
@@ -363,6 +375,31 @@ module sal_carrier
   end
 
   // ==========================================================================
+  // Rotated-grid trial slicers
+  // ==========================================================================
+  logic [ POWER_W-1:0]              trial_power_pos;
+  logic [ POWER_W-1:0]              trial_power_neg;
+  logic [TRIAL_HOLD:1][POWER_W-1:0] trial_power_pos_q;
+  logic [TRIAL_HOLD:1][POWER_W-1:0] trial_power_neg_q;
+
+  sal_trial_slicer #(
+      .POWER_W(POWER_W)
+  ) u_trial_slicer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .qam        (slice_qam_q),
+      .zd         (zd_q),
+      .power_shift(power_shift_q),
+      .power_pos  (trial_power_pos),
+      .power_neg  (trial_power_neg)
+  );
+
+  always_ff @(posedge clk) begin
+    trial_power_pos_q <= {trial_power_pos_q[TRIAL_HOLD-1:1], trial_power_pos};
+    trial_power_neg_q <= {trial_power_neg_q[TRIAL_HOLD-1:1], trial_power_neg};
+  end
+
+  // ==========================================================================
   // Phase detector, beside the flags
   // ==========================================================================
   angle_t                    phi;
@@ -427,7 +464,9 @@ module sal_carrier
       .POWER_W(POWER_W)
   ) u_lock_detector (
       .clk            (clk),
+      .rst_n          (rst_n),
       .thresholds     (cfg.glb),
+      .valid          (stage_valid[UPDATE_STAGE]),
       .state          (symbol_state),
       .loop_mode      (update_loop_mode),
       .pi_mode        (update_pi_mode),
@@ -438,6 +477,8 @@ module sal_carrier
       .phi            (phi),
       .eps            (eps),
       .error_power    (error_power_q[POWER_HOLD]),
+      .trial_power_pos(trial_power_pos_q[TRIAL_HOLD]),
+      .trial_power_neg(trial_power_neg_q[TRIAL_HOLD]),
       .sat_count      (sat_count_q[UPDATE_STAGE-DEROTATE_STAGE]),
       .next_state     (next_state),
       .declare        (declare),
@@ -625,6 +666,41 @@ module sal_carrier
                    |-> next_state.pwr_hist == (window_end
                        ? {check_start.pwr_hist[PWR_HIST_DEPTH-2:0], window_pwr}
                        : check_start.pwr_hist));
+
+  // Trial sums against the state at slot start and the symbol's trial powers
+  localparam int unsigned TRIAL_SUM_W = $bits(check_start.trial_pos64);
+
+  logic [          2:1][POWER_W-1:0] check_trial_pos_q;
+  logic [          2:1][POWER_W-1:0] check_trial_neg_q;
+  logic                              check_window_short;
+  logic [TRIAL_SUM_W:0]              trial_pos_expected;
+  logic [TRIAL_SUM_W:0]              trial_neg_expected;
+
+  always_ff @(posedge clk) begin
+    check_trial_pos_q <= {check_trial_pos_q[1], trial_power_pos_q[TRIAL_HOLD]};
+    check_trial_neg_q <= {check_trial_neg_q[1], trial_power_neg_q[TRIAL_HOLD]};
+  end
+
+  assign check_window_short = &check_start.win_count[5:0];
+  assign trial_pos_expected = (TRIAL_SUM_W + 1)'(check_start.trial_pos64)
+                              + (TRIAL_SUM_W + 1)'(check_trial_pos_q[2]);
+  assign trial_neg_expected = (TRIAL_SUM_W + 1)'(check_start.trial_neg64)
+                              + (TRIAL_SUM_W + 1)'(check_trial_neg_q[2]);
+
+  trial_sums_accumulate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && !check_window_short
+                   |-> (TRIAL_SUM_W + 1)'(next_state.trial_pos64) == trial_pos_expected
+                   && (TRIAL_SUM_W + 1)'(next_state.trial_neg64) == trial_neg_expected);
+
+  trial_sums_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && check_window_short
+                   |-> next_state.trial_pos64 == '0 && next_state.trial_neg64 == '0);
+
+  declare_clears_trial_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && declare |-> next_state.trial_run == '0);
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ rtl/sal_stop_and_go.sv
 rtl/sal_equalizer.sv
 rtl/sal_phasor.sv
 rtl/sal_slicer.sv
+rtl/sal_trial_slicer.sv
 rtl/sal_detector.sv
 rtl/sal_phase_loop.sv
 rtl/sal_lock_detector.sv

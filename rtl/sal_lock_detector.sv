@@ -8,9 +8,11 @@ module sal_lock_detector
     parameter int unsigned POWER_W = ERR_POWER_W
 ) (
     input  logic                          clk,
+    input  logic                          rst_n,
     input  global_cfg_t                   thresholds,
-    // Cycle 0: the symbol's state, its pending update already in place, and
-    // the loop form, gains and rules chosen at slot start
+    // Cycle 0: the symbol's valid and state, its pending update already in
+    // place, and the loop form, gains and rules chosen at slot start
+    input  logic                          valid,
     input  chan_state_t                   state,
     input  loop_mode_e                    loop_mode,
     input  logic                          pi_mode,
@@ -21,6 +23,8 @@ module sal_lock_detector
     input  angle_t                        phi,
     input  logic signed [    ANGLE_W-1:0] eps,
     input  logic        [    POWER_W-1:0] error_power,
+    input  logic        [    POWER_W-1:0] trial_power_pos,
+    input  logic        [    POWER_W-1:0] trial_power_neg,
     input  logic        [SAT_COUNT_W-1:0] sat_count,
     // Cycle 2, combinational
     output chan_state_t                   next_state,
@@ -79,6 +83,7 @@ module sal_lock_detector
     history_t         pwr_hist;
     logic [RUN_W-1:0] lock_run;
     logic [RUN_W-1:0] bad_run;
+    logic [RUN_W-1:0] trial_run;
     logic [ACQ_W-1:0] acq_windows;
   } carried_t;
 
@@ -145,6 +150,8 @@ module sal_lock_detector
   logic signed [   EPS_SUM_W-1:0] eps_sum_1_q;
   logic        [    EPS_SQ_W-1:0] eps_sq_sum_1_q;
   logic        [     PWR64_W-1:0] pwr64_1_q;
+  logic        [     PWR64_W-1:0] trial_pos64_1_q;
+  logic        [     PWR64_W-1:0] trial_neg64_1_q;
   logic        [WINDOW_PWR_W-1:0] pwr256_1_q;
   logic        [   SAT_SUM_W-1:0] sat_sum_1_q;
   logic        [  FLAG_SUM_W-1:0] flag_sum_1_q;
@@ -177,6 +184,7 @@ module sal_lock_detector
     carried.pwr_hist    = state.pwr_hist;
     carried.lock_run    = state.lock_run;
     carried.bad_run     = state.bad_run;
+    carried.trial_run   = state.trial_run;
     carried.acq_windows = state.acq_windows;
   end
 
@@ -193,6 +201,8 @@ module sal_lock_detector
     eps_sum_1_q         <= eps_sum_new;
     eps_sq_sum_1_q      <= state.eps_sq_sum;
     pwr64_1_q           <= state.pwr64 + PWR64_W'(error_power);
+    trial_pos64_1_q     <= state.trial_pos64 + PWR64_W'(trial_power_pos);
+    trial_neg64_1_q     <= state.trial_neg64 + PWR64_W'(trial_power_neg);
     pwr256_1_q          <= state.pwr256 + WINDOW_PWR_W'(error_power);
     sat_sum_1_q         <= sat_sum_new;
     flag_sum_1_q        <= flag_sum_new;
@@ -231,6 +241,21 @@ module sal_lock_detector
   assign unlock_margin = eps_sq_sum_term + square_term + fix_term
                          - (MARGIN_W'(var_room_1_q) <<< VARIANCE_SHIFT);
 
+  // Rotated-grid rule: the better trial grid fits the window within LOCK_PWR
+  // and with under half the decision-error power. min(pos, neg) meets both
+  // bounds exactly when one of the two sums does, so no minimum is formed.
+  logic [PWR64_W-1:0] pwr64_half;
+  logic               trial_pos_fits;
+  logic               trial_neg_fits;
+  logic               rotated_grid;
+
+  assign pwr64_half = pwr64_1_q >> 1;
+  assign trial_pos_fits = (trial_pos64_1_q <= thresholds.lock_pwr)
+                          && (trial_pos64_1_q < pwr64_half);
+  assign trial_neg_fits = (trial_neg64_1_q <= thresholds.lock_pwr)
+                          && (trial_neg64_1_q < pwr64_half);
+  assign rotated_grid = trial_pos_fits || trial_neg_fits;
+
   logic                           window_short_2_q;
   logic                           window_long_2_q;
   logic                           power_statistic_2_q;
@@ -244,10 +269,13 @@ module sal_lock_detector
   logic                           good_power_2_q;
   logic                           bad_power_2_q;
   logic                           plateau_2_q;
+  logic                           rotated_grid_2_q;
   logic                           sat_bad_2_q;
   logic                           acq_timeout_2_q;
   logic signed [   EPS_SUM_W-1:0] eps_sum_2_q;
   logic        [     PWR64_W-1:0] pwr64_2_q;
+  logic        [     PWR64_W-1:0] trial_pos64_2_q;
+  logic        [     PWR64_W-1:0] trial_neg64_2_q;
   logic        [WINDOW_PWR_W-1:0] pwr256_2_q;
   logic        [   SAT_SUM_W-1:0] sat_sum_2_q;
   logic        [  FLAG_SUM_W-1:0] flag_sum_2_q;
@@ -269,10 +297,13 @@ module sal_lock_detector
     good_power_2_q        <= pwr64_1_q <= thresholds.lock_pwr;
     bad_power_2_q         <= pwr256_1_q > thresholds.unlock_pwr;
     plateau_2_q           <= plateau_armed_1_q && (pwr256_1_q >= plateau_limit_1_q);
+    rotated_grid_2_q      <= rotated_grid;
     sat_bad_2_q           <= sat_sum_1_q > thresholds.sat_limit;
     acq_timeout_2_q       <= acq_windows_1_q >= thresholds.acq_timeout;
     eps_sum_2_q           <= eps_sum_1_q;
     pwr64_2_q             <= pwr64_1_q;
+    trial_pos64_2_q       <= trial_pos64_1_q;
+    trial_neg64_2_q       <= trial_neg64_1_q;
     pwr256_2_q            <= pwr256_1_q;
     sat_sum_2_q           <= sat_sum_1_q;
     flag_sum_2_q          <= flag_sum_1_q;
@@ -318,15 +349,21 @@ module sal_lock_detector
   // Run counters, saturating at two
   logic [RUN_W-1:0] lock_run_step;
   logic [RUN_W-1:0] bad_run_step;
+  logic [RUN_W-1:0] trial_run_step;
+  logic [RUN_W-1:0] trial_run;
   logic             timed_out;
+  logic             window_declare;
+  logic             trial_declare;
   logic             clear_runs;
   logic [RUN_W-1:0] lock_run_final;
   logic [RUN_W-1:0] bad_run_final;
+  logic [RUN_W-1:0] trial_run_final;
   logic [ACQ_W-1:0] acq_windows;
   logic [VAR_W-1:0] var_sum;
 
   assign lock_run_step = (state_2_q.lock_run >= RUN_FULL) ? RUN_FULL : state_2_q.lock_run + 1'b1;
   assign bad_run_step = (state_2_q.bad_run >= RUN_FULL) ? RUN_FULL : state_2_q.bad_run + 1'b1;
+  assign trial_run_step = (state_2_q.trial_run >= RUN_FULL) ? RUN_FULL : state_2_q.trial_run + 1'b1;
 
   assign lock_run = !(window_short_2_q && !state_2_q.locked) ? state_2_q.lock_run
                   : good ? lock_run_step : '0;
@@ -334,7 +371,13 @@ module sal_lock_detector
 
   assign bad_run = !window_long_2_q ? state_2_q.bad_run : bad ? bad_run_step : '0;
   assign timed_out = !state_2_q.locked && acq_timeout_2_q;
-  assign declare = window_long_2_q && ((bad_run == RUN_FULL) || sat_bad_2_q || timed_out);
+  assign window_declare = window_long_2_q && ((bad_run == RUN_FULL) || sat_bad_2_q || timed_out);
+
+  // The rotated-grid run counts 64-symbol windows in every mode, locked or not
+  assign trial_run = !window_short_2_q ? state_2_q.trial_run
+                   : rotated_grid_2_q ? trial_run_step : '0;
+  assign trial_declare = window_short_2_q && (trial_run == RUN_FULL);
+  assign declare = window_declare || trial_declare;
 
   // A declaration wins over a lock on the same symbol
   assign clear_runs = declare || lock_now;
@@ -342,6 +385,7 @@ module sal_lock_detector
   assign start_tracking = !declare && lock_now && (auto_mode_2_q || seed_allowed_2_q);
   assign lock_run_final = clear_runs ? '0 : lock_run;
   assign bad_run_final = clear_runs ? '0 : bad_run;
+  assign trial_run_final = declare ? '0 : trial_run;
   assign acq_windows = clear_runs ? '0
                      : (window_long_2_q && !state_2_q.locked) ? acq_windows_2_q
                      : state_2_q.acq_windows;
@@ -372,6 +416,8 @@ module sal_lock_detector
     next_state.eps_sq_sum  = window_short_2_q ? '0 : eps_sq_sum_2_q;
     next_state.var_sum     = var_sum;
     next_state.pwr64       = window_short_2_q ? '0 : pwr64_2_q;
+    next_state.trial_pos64 = window_short_2_q ? '0 : trial_pos64_2_q;
+    next_state.trial_neg64 = window_short_2_q ? '0 : trial_neg64_2_q;
     next_state.pwr256      = window_long_2_q ? '0 : pwr256_2_q;
     next_state.pwr_hist    = history;
     next_state.age         = age_2_q;
@@ -379,6 +425,7 @@ module sal_lock_detector
     next_state.flag_sum    = window_long_2_q ? '0 : flag_sum_2_q;
     next_state.lock_run    = lock_run_final;
     next_state.bad_run     = bad_run_final;
+    next_state.trial_run   = trial_run_final;
     next_state.acq_windows = acq_windows;
   end
 
@@ -390,5 +437,54 @@ module sal_lock_detector
   assign thresholds_unused = ^{thresholds.agc_target, thresholds.block_timeout,
                                thresholds.agc_fast_len, thresholds.agc_fast_shift,
                                thresholds.eq_hold, thresholds.plateau_arm};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // A window holds 64 powers of at most 2^21 - 1, so a sum that starts within
+  // its bound never reaches the top bit of its field.
+  logic [      2:1] valid_q;
+  logic [PWR64_W:0] trial_pos64_wide;
+  logic [PWR64_W:0] trial_neg64_wide;
+  logic [PWR64_W:0] trial_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1], valid};
+    end
+  end
+
+  assign trial_pos64_wide = (PWR64_W + 1)'(state.trial_pos64) + (PWR64_W + 1)'(trial_power_pos);
+  assign trial_neg64_wide = (PWR64_W + 1)'(state.trial_neg64) + (PWR64_W + 1)'(trial_power_neg);
+  assign trial_bound = ((PWR64_W + 1)'(state.win_count[SHORT_WINDOW_W-1:0]) + 1'b1)
+                       * (PWR64_W + 1)'({POWER_W{1'b1}});
+
+  trial_pos64_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid |-> trial_pos64_wide <= trial_bound && !trial_pos64_wide[PWR64_W]);
+
+  trial_neg64_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid |-> trial_neg64_wide <= trial_bound && !trial_neg64_wide[PWR64_W]);
+
+  trial_sums_cleared_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_q[2] && window_short_2_q
+                   |-> next_state.trial_pos64 == '0 && next_state.trial_neg64 == '0);
+
+  trial_run_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_q[2] |-> next_state.trial_run < RUN_FULL);
+
+  trial_run_only_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_q[2] && !window_short_2_q |-> next_state.trial_run == state_2_q.trial_run);
+
+  declare_only_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q[2] && declare |-> window_short_2_q);
+`endif
 
 endmodule

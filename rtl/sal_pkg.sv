@@ -82,6 +82,10 @@ package sal_pkg;
   localparam logic signed [PHASOR_W-1:0] PHASOR_ONE = PHASOR_W'(16384);
   localparam logic signed [TAP_W-1:0] TAP_ONE = TAP_W'(65536);
 
+  // Rotated-grid trial points at +-18 degrees, Q15
+  localparam logic signed [15:0] TRIAL_COS = 16'sd31164;
+  localparam logic signed [15:0] TRIAL_SIN = 16'sd10126;
+
   typedef logic [ANGLE_W-1:0] angle_t;
   localparam angle_t [CORDIC_STAGES-1:0] CORDIC_ATAN = '{
       13: ANGLE_W'(1),
@@ -305,6 +309,8 @@ package sal_pkg;
     logic [28:0]                             eps_sq_sum;
     logic [25:0]                             var_sum;
     logic [27:0]                             pwr64;
+    logic [27:0]                             trial_pos64;
+    logic [27:0]                             trial_neg64;
     logic [PWR256_W-1:0]                     pwr256;
     logic [PWR_HIST_DEPTH-1:0][PWR256_W-1:0] pwr_hist;
     logic [AGE_W-1:0]                        age;
@@ -312,6 +318,7 @@ package sal_pkg;
     logic [9:0]                              flag_sum;
     logic [1:0]                              lock_run;
     logic [1:0]                              bad_run;
+    logic [1:0]                              trial_run;
     logic [7:0]                              acq_windows;
   } chan_state_t;
 

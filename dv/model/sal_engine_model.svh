@@ -232,6 +232,60 @@ class sal_engine_model;
     return value < 0 ? -value : value;
   endfunction
 
+  // Level values after the corner fold of the cross constellations
+  static function void slice(input longint value_i, input longint value_q, input int unsigned code,
+                             output longint level_i, output longint level_q);
+    level_i = axis_level(value_i, code);
+    level_q = axis_level(value_q, code);
+    if (QAM_CORNER[code] != 0 && magnitude(
+            level_i
+        ) >= QAM_CORNER[code] && magnitude(
+            level_q
+        ) >= QAM_CORNER[code]) begin
+      if (magnitude(value_i) >= magnitude(value_q)) begin
+        level_q = level_q < 0 ? -QAM_FOLD[code] : QAM_FOLD[code];
+      end else begin
+        level_i = level_i < 0 ? -QAM_FOLD[code] : QAM_FOLD[code];
+      end
+    end
+  endfunction
+
+  static function longint error_power(input longint e_i, input longint e_q,
+                                      input int unsigned code);
+    return clamp((e_i * e_i + e_q * e_q) >>> QAM_PWR_SHIFT_MODEL[code], 0,
+                 (longint'(1) << ERR_POWER_W) - 1);
+  endfunction
+
+  // Decision-error power of Zd turned by +18 degrees (negative = 0) or -18
+  static function longint trial_power(input longint zd_i, input longint zd_q, input bit negative,
+                                      input int unsigned code);
+    longint cos_i;
+    longint sin_q;
+    longint sin_i;
+    longint cos_q;
+    longint point_i;
+    longint point_q;
+    longint level_i;
+    longint level_q;
+    longint error_i;
+    longint error_q;
+    cos_i = zd_i * longint'(TRIAL_COS);
+    sin_q = zd_q * longint'(TRIAL_SIN);
+    sin_i = zd_i * longint'(TRIAL_SIN);
+    cos_q = zd_q * longint'(TRIAL_COS);
+    if (negative) begin
+      point_i = sat(round_sh(cos_i + sin_q, 15), Z_W);
+      point_q = sat(round_sh(cos_q - sin_i, 15), Z_W);
+    end else begin
+      point_i = sat(round_sh(cos_i - sin_q, 15), Z_W);
+      point_q = sat(round_sh(sin_i + cos_q, 15), Z_W);
+    end
+    slice(point_i, point_q, code, level_i, level_q);
+    error_i = sat(point_i - level_i * QAM_G[code], ERR_W);
+    error_q = sat(point_q - level_q * QAM_G[code], ERR_W);
+    return error_power(error_i, error_q, code);
+  endfunction
+
   // ==========================================================================
   // One symbol
   // ==========================================================================
@@ -255,6 +309,8 @@ class sal_engine_model;
     longint level_q;
     longint d_i;
     longint d_q;
+    longint trial_pos;
+    longint trial_neg;
     longint beta_i;
     longint beta_q;
     longint ed_i;
@@ -363,22 +419,12 @@ class sal_engine_model;
     zd_i = sat(round_sh(z_i * c + z_q * s, 14), Z_W);
     zd_q = sat(round_sh(z_q * c - z_i * s, 14), Z_W);
 
-    // Slicer with the corner fold of the cross constellations
-    level_i = axis_level(zd_i, code);
-    level_q = axis_level(zd_q, code);
-    if (QAM_CORNER[code] != 0 && magnitude(
-            level_i
-        ) >= QAM_CORNER[code] && magnitude(
-            level_q
-        ) >= QAM_CORNER[code]) begin
-      if (magnitude(zd_i) >= magnitude(zd_q)) begin
-        level_q = level_q < 0 ? -QAM_FOLD[code] : QAM_FOLD[code];
-      end else begin
-        level_i = level_i < 0 ? -QAM_FOLD[code] : QAM_FOLD[code];
-      end
-    end
+    // Slicer and rotated-grid trial points
+    slice(zd_i, zd_q, code, level_i, level_q);
     d_i = level_i * QAM_G[code];
     d_q = level_q * QAM_G[code];
+    trial_pos = trial_power(zd_i, zd_q, 1'b0, code);
+    trial_neg = trial_power(zd_i, zd_q, 1'b1, code);
 
     // Stop-and-go flags and gated error
     beta_i = zd_i < 0 ? -QAM_B[code] : QAM_B[code];
@@ -427,8 +473,8 @@ class sal_engine_model;
     st.theta = PHASE_W'(theta);
     st.integ = PHASE_W'(integ);
 
-    lock_detector(result, eps, e_i, e_q, longint'(flag_i) + longint'(flag_q), clamped, pwr_stat,
-                  code, glb);
+    lock_detector(result, eps, e_i, e_q, trial_pos, trial_neg, longint'(flag_i) + longint'(flag_q),
+                  clamped, pwr_stat, code, glb);
 
     result.theta_after = st.theta;
     result.symbol.lock = st.locked;
@@ -440,19 +486,24 @@ class sal_engine_model;
   // Lock detector, on the state after the phase loop
   // ==========================================================================
   function void lock_detector(inout sal_eng_result_t result, input longint eps, input longint e_i,
-                              input longint e_q, input longint flag_count, input longint clamped,
-                              input bit pwr_stat, input int unsigned code, input global_cfg_t glb);
+                              input longint e_q, input longint trial_pos, input longint trial_neg,
+                              input longint flag_count, input longint clamped, input bit pwr_stat,
+                              input int unsigned code, input global_cfg_t glb);
     longint power;
     longint eps_sum;
     longint eps_sq_sum;
     longint var_sum;
     longint pwr64;
+    longint trial_pos64;
+    longint trial_neg64;
+    longint trial;
     longint pwr256;
     longint history[PWR_HIST_DEPTH];
     longint sat_sum;
     longint flag_sum;
     longint lock_run;
     longint bad_run;
+    longint trial_run;
     longint acq_windows;
     longint window;
     longint age;
@@ -473,6 +524,8 @@ class sal_engine_model;
     eps_sq_sum = zext(64'(st.eps_sq_sum), 29);
     var_sum = zext(64'(st.var_sum), 26);
     pwr64 = zext(64'(st.pwr64), 28);
+    trial_pos64 = zext(64'(st.trial_pos64), 28);
+    trial_neg64 = zext(64'(st.trial_neg64), 28);
     pwr256 = zext(64'(st.pwr256), PWR256_W);
     for (int h = 0; h < PWR_HIST_DEPTH; h++) begin
       history[h] = zext(64'(st.pwr_hist[h]), PWR256_W);
@@ -481,6 +534,7 @@ class sal_engine_model;
     flag_sum = zext(64'(st.flag_sum), 10);
     lock_run = zext(64'(st.lock_run), 2);
     bad_run = zext(64'(st.bad_run), 2);
+    trial_run = zext(64'(st.trial_run), 2);
     acq_windows = zext(64'(st.acq_windows), 8);
     window = zext(64'(st.win_count), 8);
     age = zext(64'(st.age), AGE_W);
@@ -489,11 +543,12 @@ class sal_engine_model;
     armed = 1'b0;
 
     // Statistics
-    power = clamp((e_i * e_i + e_q * e_q) >>> QAM_PWR_SHIFT_MODEL[code], 0,
-                  (longint'(1) << ERR_POWER_W) - 1);
+    power = error_power(e_i, e_q, code);
     eps_sum += eps;
     eps_sq_sum += (eps * eps) >>> 8;
     pwr64 += power;
+    trial_pos64 += trial_pos;
+    trial_neg64 += trial_neg;
     pwr256 += power;
     sat_sum = clamp(sat_sum + clamped, 0, 65535);
     flag_sum += flag_count;
@@ -514,10 +569,23 @@ class sal_engine_model;
         lock_run = good ? clamp(lock_run + 1, 0, 2) : 0;
         lock_now = lock_run == 2;
       end
-      seed = wrap_u(eps_sum * 4, PHASE_W);
+      seed  = wrap_u(eps_sum * 4, PHASE_W);
+
+      // Rotated grid, in every mode and whether locked or not
+      trial = trial_pos64 < trial_neg64 ? trial_pos64 : trial_neg64;
+      if (trial <= zext(64'(glb.lock_pwr), 28) && trial < (pwr64 >>> 1)) begin
+        trial_run = clamp(trial_run + 1, 0, 2);
+      end else begin
+        trial_run = 0;
+      end
+      if (trial_run == 2) begin
+        declare = 1'b1;
+      end
       eps_sum = 0;
       eps_sq_sum = 0;
       pwr64 = 0;
+      trial_pos64 = 0;
+      trial_neg64 = 0;
     end
 
     // 256-symbol window
@@ -562,6 +630,7 @@ class sal_engine_model;
       st.locked = 1'b0;
       lock_run = 0;
       bad_run = 0;
+      trial_run = 0;
       acq_windows = 0;
     end else if (lock_now) begin
       st.locked = 1'b1;
@@ -587,6 +656,8 @@ class sal_engine_model;
     st.eps_sq_sum = 29'(eps_sq_sum);
     st.var_sum = 26'(var_sum);
     st.pwr64 = 28'(pwr64);
+    st.trial_pos64 = 28'(trial_pos64);
+    st.trial_neg64 = 28'(trial_neg64);
     st.pwr256 = PWR256_W'(pwr256);
     for (int h = 0; h < PWR_HIST_DEPTH; h++) begin
       st.pwr_hist[h] = PWR256_W'(history[h]);
@@ -595,6 +666,7 @@ class sal_engine_model;
     st.flag_sum = 10'(flag_sum);
     st.lock_run = 2'(lock_run);
     st.bad_run = 2'(bad_run);
+    st.trial_run = 2'(trial_run);
     st.acq_windows = 8'(acq_windows);
   endfunction
 

@@ -46,6 +46,7 @@ PWR256_RESET   = float(2 ** 30 - 1)
 PWR_HIST_DEPTH = 4
 AGE_MAX        = 4095
 AGC_COUNT_MAX  = 4095
+TRIAL_ANGLE    = math.radians(18.0)
 
 LOOP_ACQ        = 0
 LOOP_TRK        = 1
@@ -358,6 +359,9 @@ class LockState:
     bad_run:     int   = 0
     acq_windows: int   = 0
     seed:        float = 0.0
+    trial_pos64: float = 0.0
+    trial_neg64: float = 0.0
+    trial_run:   int   = 0
 
 
 def plateau_armed(st, cfg):
@@ -371,13 +375,36 @@ def plateau_armed(st, cfg):
 PWR_SHIFT = {0: 11, 1: 10, 2: 9, 3: 8, 4: 7}
 
 
-def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report):
+def error_power(e, cfg):
+    return min((e.real * e.real + e.imag * e.imag) / 2.0 ** PWR_SHIFT.get(cfg.qam, 11), 2.0 ** 21)
+
+
+def trial_powers(zd, cfg):
+    """Decision-error powers of Zd turned by +18 and -18 degrees."""
+    powers = []
+    for sign in (1.0, -1.0):
+        turned = clip_complex(zd * complex(math.cos(TRIAL_ANGLE), sign * math.sin(TRIAL_ANGLE)),
+                              Z_MAX)
+        decision = slicer(turned, cfg.qam)[2]
+        powers.append(error_power(clip_complex(turned - decision, ERR_MAX), cfg))
+    return powers
+
+
+def trial_rotated(st, cfg):
+    """Rotated-grid test of a 64-symbol window."""
+    trial = min(st.trial_pos64, st.trial_neg64)
+    return trial <= cfg.lock_pwr and trial < st.pwr64 / 2.0
+
+
+def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report, trial_q=(0.0, 0.0)):
     """Window statistics and rules, returns (declare, lock_now)."""
-    q = min((e.real * e.real + e.imag * e.imag) / 2.0 ** PWR_SHIFT.get(cfg.qam, 11), 2.0 ** 21)
+    q = error_power(e, cfg)
     st.eps_sum += eps
     st.eps_sq_sum += eps * eps / 256.0
     st.pwr64 += q
     st.pwr256 += q
+    st.trial_pos64 += trial_q[0]
+    st.trial_neg64 += trial_q[1]
     st.sat_sum = min(st.sat_sum + sat, 65535)
     st.flag_sum += flags
     declare = False
@@ -393,9 +420,16 @@ def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report):
             st.lock_run = min(st.lock_run + 1, 2) if good else 0
             lock_now = st.lock_run == 2
         st.seed = math.remainder(mean * TWO_PI / ANGLE16, TWO_PI)
+        rotated = trial_rotated(st, cfg)
+        st.trial_run = min(st.trial_run + 1, 2) if rotated else 0
+        if st.trial_run == 2:
+            declare = True
+            report["causes"].append("rotated")
         report["var64"].append(var64)
         report["pwr64"].append(st.pwr64)
+        report["trial"].append((st.pwr64, st.trial_pos64, st.trial_neg64, st.locked, var64))
         st.eps_sum = st.eps_sq_sum = st.pwr64 = 0.0
+        st.trial_pos64 = st.trial_neg64 = 0.0
 
     # 256-symbol window
     if st.win_count == 255:
@@ -412,9 +446,10 @@ def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report):
             st.acq_windows = min(st.acq_windows + 1, 255)
         st.bad_run = min(st.bad_run + 1, 2) if bad else 0
         if st.bad_run == 2 or st.sat_sum > cfg.sat_limit:
+            if not declare:
+                report["causes"].append("sat" if st.sat_sum > cfg.sat_limit else
+                                        "unlock" if st.locked else "plateau")
             declare = True
-            report["causes"].append("sat" if st.sat_sum > cfg.sat_limit else
-                                    "unlock" if st.locked else "plateau")
         if not st.locked and st.acq_windows >= cfg.acq_timeout:
             if not declare:
                 report["causes"].append("timeout")
@@ -431,7 +466,7 @@ def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report):
 
     if declare:
         st.locked = False
-        st.lock_run = st.bad_run = st.acq_windows = 0
+        st.lock_run = st.bad_run = st.trial_run = st.acq_windows = 0
     elif lock_now:
         st.locked = True
         st.lock_run = st.bad_run = st.acq_windows = 0
@@ -477,7 +512,7 @@ def run_channel(t2, cfg, force=None):
     pend_flags = 0
     pend_mu = cfg.mu_acq
     st = initial_state(cfg)
-    report = {"var64": [], "pwr64": [], "mer": [], "var_sum": [], "update_rate": [],
+    report = {"var64": [], "pwr64": [], "trial": [], "mer": [], "var_sum": [], "update_rate": [],
               "armed": [], "causes": []}
     hard = np.zeros((num_symbols, 2), dtype=np.int64)
     lock = np.zeros(num_symbols, dtype=bool)
@@ -538,7 +573,9 @@ def run_channel(t2, cfg, force=None):
         theta, integ = phase_loop(theta, integ, eps, pi_form, kp, ki)
 
         # lock detector
-        declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg, report)
+        trial_q = trial_powers(zd, cfg)
+        declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg, report,
+                                          trial_q)
         if declare:
             declares.append(k)
             if cfg.auto_reacq:

@@ -47,6 +47,8 @@ import random
 # ============================================================================
 ATAN = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 CORDIC_START = 39797
+TRIAL_COS = 31164
+TRIAL_SIN = 10126
 
 # code: (levels per axis, grid unit, beta, first missing level, fold level)
 CONSTELLATIONS = {
@@ -65,8 +67,8 @@ PWR256_ONES = (1 << 30) - 1
 STATE_FIELDS = (
     "theta", "integ", "g_i", "g_q", "pend_flags", "pend_mu", "pend_leak",
     "locked", "tracking", "win_count", "eps_sum", "eps_sq_sum", "var_sum",
-    "pwr64", "pwr256", "hist0", "hist1", "hist2", "hist3", "age", "sat_sum",
-    "flag_sum", "lock_run", "bad_run", "acq_windows",
+    "pwr64", "trial_pos64", "trial_neg64", "pwr256", "hist0", "hist1", "hist2", "hist3",
+    "age", "sat_sum", "flag_sum", "lock_run", "bad_run", "trial_run", "acq_windows",
 )
 
 ENGINE_FIELDS = (
@@ -252,6 +254,24 @@ def slice_symbol(zd, code):
     return indices, (values[0] * grid, values[1] * grid)
 
 
+def error_power(error, code):
+    return min((error[0] ** 2 + error[1] ** 2) >> PWR_SHIFT[constellation(code)], (1 << 21) - 1)
+
+
+def trial_powers(zd, code):
+    """Decision-error powers of Zd turned by +18 and -18 degrees."""
+    cos_i, sin_q = zd[0] * TRIAL_COS, zd[1] * TRIAL_SIN
+    sin_i, cos_q = zd[0] * TRIAL_SIN, zd[1] * TRIAL_COS
+    turned = (((cos_i - sin_q), (sin_i + cos_q)), ((cos_i + sin_q), (cos_q - sin_i)))
+    powers = []
+    for point in turned:
+        point = tuple(saturate(rshift_round(v, 15), 16) for v in point)
+        _, decision = slice_symbol(point, code)
+        powers.append(error_power(tuple(saturate(point[p] - decision[p], 16) for p in range(2)),
+                                  code))
+    return powers
+
+
 def rotate_by_phasor(point, cos, sin):
     return (rshift_round(point[0] * cos - point[1] * sin, 14),
             rshift_round(point[1] * cos + point[0] * sin, 14))
@@ -343,6 +363,7 @@ class Engine:
         out["zd_i"], out["zd_q"] = zd
         code = cfg["qam"]
         (out["hard_i"], out["hard_q"]), decision = slice_symbol(zd, code)
+        trial = trial_powers(zd, code)
         out["soft_i"] = saturate(rshift_round(zd[0], 4), 12)
         out["soft_q"] = saturate(rshift_round(zd[1], 4), 12)
 
@@ -379,7 +400,7 @@ class Engine:
             new["theta"] = to_unsigned(theta + detector, 24)
 
         # Lock detector
-        self._lock_detector(new, out, eps, error, flag, pwr_stat, cfg, glb)
+        self._lock_detector(new, out, eps, error, trial, flag, pwr_stat, cfg, glb)
         out["lock"] = new["locked"]
         self.st = new
         for name in STATE_FIELDS:
@@ -387,13 +408,14 @@ class Engine:
         return out
 
     @staticmethod
-    def _lock_detector(new, out, eps, error, flag, pwr_stat, cfg, glb):
+    def _lock_detector(new, out, eps, error, trial, flag, pwr_stat, cfg, glb):
         locked = new["locked"]
-        power = min((error[0] ** 2 + error[1] ** 2) >> PWR_SHIFT[constellation(cfg["qam"])],
-                    (1 << 21) - 1)
+        power = error_power(error, cfg["qam"])
         new["eps_sum"] += eps
         new["eps_sq_sum"] += (eps * eps) >> 8
         new["pwr64"] += power
+        new["trial_pos64"] += trial[0]
+        new["trial_neg64"] += trial[1]
         new["pwr256"] += power
         new["sat_sum"] = min(new["sat_sum"] + out["sat_count"], 65535)
         new["flag_sum"] += flag[0] + flag[1]
@@ -416,7 +438,13 @@ class Engine:
                 new["lock_run"] = min(new["lock_run"] + 1, 2) if good else 0
                 lock_now = int(new["lock_run"] == 2)
             seed = to_unsigned(new["eps_sum"] * 4, 24)
+            best = min(new["trial_pos64"], new["trial_neg64"])
+            rotated = best <= glb["lock_pwr"] and best < new["pwr64"] >> 1
+            new["trial_run"] = min(new["trial_run"] + 1, 2) if rotated else 0
+            if new["trial_run"] == 2:
+                declare = 1
             new["eps_sum"] = new["eps_sq_sum"] = new["pwr64"] = 0
+            new["trial_pos64"] = new["trial_neg64"] = 0
 
         out["window_end"] = int(window == 255)
         out["window_pwr"] = 0
@@ -450,7 +478,8 @@ class Engine:
         new["age"] = min(new["age"] + 1, 4095)
         out["seeded"] = 0
         if declare:
-            new["locked"] = new["lock_run"] = new["bad_run"] = new["acq_windows"] = 0
+            new["locked"] = new["lock_run"] = new["bad_run"] = new["trial_run"] = 0
+            new["acq_windows"] = 0
         elif lock_now:
             new["locked"] = 1
             new["lock_run"] = new["bad_run"] = new["acq_windows"] = 0

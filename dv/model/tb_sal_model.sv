@@ -9,7 +9,7 @@ module tb_sal_model;
 
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned FE_FIELDS = 12;
-  localparam int unsigned ENGINE_SCALARS = 52;
+  localparam int unsigned ENGINE_SCALARS = 55;
   localparam int unsigned ENGINE_FIELDS = ENGINE_SCALARS + 4 * MODEL_TAPS;
 
   localparam string FE_NAMES[FE_FIELDS] = '{
@@ -79,6 +79,8 @@ module tb_sal_model;
       "eps_sq_sum",
       "var_sum",
       "pwr64",
+      "trial_pos64",
+      "trial_neg64",
       "pwr256",
       "pwr_hist[0]",
       "pwr_hist[1]",
@@ -89,10 +91,11 @@ module tb_sal_model;
       "flag_sum",
       "lock_run",
       "bad_run",
+      "trial_run",
       "acq_windows"
   };
 
-  localparam string COVER_NAMES[21] = '{
+  localparam string COVER_NAMES[22] = '{
       "declare",
       "locked",
       "saturation",
@@ -108,6 +111,7 @@ module tb_sal_model;
       "equalizer hold",
       "plateau armed",
       "plateau declare",
+      "rotated declare",
       "unlock declare",
       "mode reacquire",
       "deposit",
@@ -317,17 +321,20 @@ module tb_sal_model;
     got[38] = zext(64'(s.eps_sq_sum), 29);
     got[39] = zext(64'(s.var_sum), 26);
     got[40] = zext(64'(s.pwr64), 28);
-    got[41] = zext(64'(s.pwr256), PWR256_W);
-    got[42] = zext(64'(s.pwr_hist[0]), PWR256_W);
-    got[43] = zext(64'(s.pwr_hist[1]), PWR256_W);
-    got[44] = zext(64'(s.pwr_hist[2]), PWR256_W);
-    got[45] = zext(64'(s.pwr_hist[3]), PWR256_W);
-    got[46] = zext(64'(s.age), AGE_W);
-    got[47] = zext(64'(s.sat_sum), 16);
-    got[48] = zext(64'(s.flag_sum), 10);
-    got[49] = zext(64'(s.lock_run), 2);
-    got[50] = zext(64'(s.bad_run), 2);
-    got[51] = zext(64'(s.acq_windows), 8);
+    got[41] = zext(64'(s.trial_pos64), 28);
+    got[42] = zext(64'(s.trial_neg64), 28);
+    got[43] = zext(64'(s.pwr256), PWR256_W);
+    got[44] = zext(64'(s.pwr_hist[0]), PWR256_W);
+    got[45] = zext(64'(s.pwr_hist[1]), PWR256_W);
+    got[46] = zext(64'(s.pwr_hist[2]), PWR256_W);
+    got[47] = zext(64'(s.pwr_hist[3]), PWR256_W);
+    got[48] = zext(64'(s.age), AGE_W);
+    got[49] = zext(64'(s.sat_sum), 16);
+    got[50] = zext(64'(s.flag_sum), 10);
+    got[51] = zext(64'(s.lock_run), 2);
+    got[52] = zext(64'(s.bad_run), 2);
+    got[53] = zext(64'(s.trial_run), 2);
+    got[54] = zext(64'(s.acq_windows), 8);
     for (int j = 0; j < MODEL_TAPS; j++) begin
       got[ENGINE_SCALARS+2*j] = engine.tap_i[j];
       got[ENGINE_SCALARS+2*j+1] = engine.tap_q[j];
@@ -490,6 +497,7 @@ module tb_sal_model;
           if (result.hold) seen["equalizer hold"]++;
           if (result.armed) seen["plateau armed"]++;
           if (result.armed && result.declare) seen["plateau declare"]++;
+          if (result.declare && !result.window_end) seen["rotated declare"]++;
           if (was_locked && result.init == INIT_NONE && result.declare) seen["unlock declare"]++;
           if (changing && result.init == INIT_REACQ) seen["mode reacquire"]++;
           if (int'(channel.cfg.qam) > 4) seen["reserved qam"]++;

@@ -30,6 +30,10 @@ localparam longint unsigned QUIET_SPAN = 1200;
 // checked only under a PI loop or at 0 Hz, so half of that gap separates them.
 localparam real ROTATION_TOLERANCE = 9.0;
 
+// Correlation below which a 64-symbol part mixes two quarter turns: a mix
+// of two turns stays within 7 degrees of one of them at this strength
+localparam real SLIP_STRENGTH = 0.9;
+
 // Tap saturation: the largest step size
 localparam logic [4:0] MU_DIVERGE = 5'd2;
 
@@ -889,7 +893,8 @@ endfunction
 // A channel steps through its path once it has held lock in its present
 // mode. Every commit must give one reacquire at its pick, or none for a
 // commit that changes neither loop mode nor constellation, and no
-// declaration before the channel locks again or QUIET_SPAN symbols pass.
+// declaration before the channel locks again or QUIET_SPAN symbols pass. A
+// relock off the grid may be declared, and the lock after it is checked.
 task automatic test_mode_change();
   bit done[NUM_CHANNELS];
   bit pending;
@@ -968,18 +973,55 @@ task automatic test_mode_change();
   end
 endtask
 
-// The second 256-symbol window after a lock must sit on the grid
+// The second 256-symbol window after a lock must sit on the grid. A quarter
+// turn slip inside the window reads as a rotation of the whole window with a
+// weak correlation (three quarters on one turn give 18 degrees at 0.79), so
+// each 64-symbol part is judged on its own, and a part whose correlation is
+// below SLIP_STRENGTH holds the slip and is not judged.
 function automatic void acq_check_true_lock(input int unsigned channel, input longint unsigned last,
                                             input string name);
   real degrees;
   real strength;
+  real part_degrees;
+  real part_strength;
+  real candidate_degrees;
+  real candidate_strength;
+  int unsigned judged;
   acq_window_rotation(channel, last, degrees, strength);
   $display("MEASURE ch%02d window_end %0d rotation %0.1f off_grid %0.1f strength %0.2f", channel,
            last, degrees, acq_off_grid(degrees), strength);
-  if (acq_magnitude(acq_off_grid(degrees)) > ROTATION_TOLERANCE) begin
-    acq_fail(
-        $sformatf(
-        "%s: locked %0.1f degrees off the grid at symbol %0d", name, acq_off_grid(degrees), last));
+  judged = 0;
+  for (longint unsigned part_last = last - 192; part_last <= last; part_last += 64) begin
+    part_strength = -1.0;
+    part_degrees  = 0.0;
+    for (int lag = -ALIGN_LAG_MAX; lag <= ALIGN_LAG_MAX; lag++) begin
+      acq_rotation(channel, part_last - 63, part_last, lag, candidate_degrees, candidate_strength);
+      if (candidate_strength > part_strength) begin
+        part_strength = candidate_strength;
+        part_degrees  = candidate_degrees;
+      end
+    end
+    $display("MEASURE ch%02d part_end %0d rotation %0.1f off_grid %0.1f strength %0.2f", channel,
+             part_last, part_degrees, acq_off_grid(part_degrees), part_strength);
+    if (part_strength < SLIP_STRENGTH) begin
+      continue;
+    end
+    judged++;
+    if (acq_magnitude(acq_off_grid(part_degrees)) > ROTATION_TOLERANCE) begin
+      acq_fail($sformatf(
+               "%s: locked %0.1f degrees off the grid at symbol %0d",
+               name,
+               acq_off_grid(
+                   part_degrees
+               ),
+               part_last
+               ));
+    end
+  end
+  if (judged == 0) begin
+    acq_fail($sformatf(
+             "%s: no part of the window ending at symbol %0d correlates with the input", name, last
+             ));
   end
 endfunction
 
@@ -989,7 +1031,9 @@ function automatic void acq_check_commit(input int unsigned channel, input longi
   bit reacquire_due;
   longint unsigned inits;
   longint unsigned relock;
+  longint unsigned settled;
   longint unsigned span_end;
+  longint unsigned redeclared;
   longint declared;
   string name;
 
@@ -1035,10 +1079,27 @@ function automatic void acq_check_commit(input int unsigned channel, input longi
       && 64'(declared) < (relock != 0 ? relock : applied + QUIET_SPAN)) begin
     acq_fail($sformatf("%s: declaration at symbol %0d", name, declared));
   end
-  $display("MEASURE ch%02d commit %0d initializations %0d relock %0d next_declaration %0d",
-           channel, applied, inits, relock, declared);
-  if (relock != 0 && relock + 511 < next) begin
-    acq_check_true_lock(channel, relock + 511, name);
+  // A relock off the grid is declared by the rotated-grid rule, and the lock
+  // that follows the last declaration is the one that must sit on the grid
+  settled = relock;
+  redeclared = 0;
+  for (longint unsigned k = relock; relock != 0 && k < next; k++) begin
+    if (board.trace[channel][k].declare) begin
+      settled = 0;
+      redeclared++;
+    end else if (settled == 0 && board.trace[channel][k].symbol.lock) begin
+      settled = k;
+    end
+  end
+  $display(
+      "MEASURE ch%02d commit %0d initializations %0d relock %0d next_declaration %0d declarations_after_relock %0d settled %0d",
+      channel, applied, inits, relock, declared, redeclared, settled);
+  if (relock != 0 && settled == 0) begin
+    acq_fail($sformatf(
+             "%s: declared after the relock at symbol %0d and not locked again", name, relock));
+  end
+  if (settled != 0 && settled + 511 < next) begin
+    acq_check_true_lock(channel, settled + 511, name);
   end
 endfunction
 

@@ -12,7 +12,7 @@ module tb_sal_engine;
   // Traffic phases: slots, percent of slots filled, channels used, percent of
   // commits with a small step size, per-mille of picks with a requested
   // initialization, threshold style (-1 random, see random_thresholds)
-  localparam int unsigned PHASES = 8;
+  localparam int unsigned PHASES = 9;
   localparam int unsigned PHASE_SLOTS[PHASES] = '{
       16000,
       11000,
@@ -21,14 +21,18 @@ module tb_sal_engine;
       11000,
       16000,
       6000,
-      9500
+      9500,
+      8000
   };
-  localparam int unsigned PHASE_FILL[PHASES] = '{100, 100, 100, 40, 100, 90, 100, 100};
-  localparam int unsigned PHASE_CHANNELS[PHASES] = '{16, 1, 16, 16, 2, 16, 16, 8};
-  localparam int unsigned PHASE_SMALL_MU[PHASES] = '{10, 0, 40, 10, 10, 5, 0, 0};
-  localparam int unsigned PHASE_INIT[PHASES] = '{2, 0, 4, 0, 1, 3, 0, 0};
-  localparam int PHASE_THRESHOLDS[PHASES] = '{-1, 1, 0, -1, 1, 3, 5, 6};
+  localparam int unsigned PHASE_FILL[PHASES] = '{100, 100, 100, 40, 100, 90, 100, 100, 100};
+  localparam int unsigned PHASE_CHANNELS[PHASES] = '{16, 1, 16, 16, 2, 16, 16, 8, 8};
+  localparam int unsigned PHASE_SMALL_MU[PHASES] = '{10, 0, 40, 10, 10, 5, 0, 0, 0};
+  localparam int unsigned PHASE_INIT[PHASES] = '{2, 0, 4, 0, 1, 3, 0, 0, 0};
+  localparam int PHASE_THRESHOLDS[PHASES] = '{-1, 1, 0, -1, 1, 3, 5, 6, 7};
   localparam int GRID_THRESHOLDS = 6;
+  localparam int ROTATED_THRESHOLDS = 7;
+  localparam real QUARTER_TURN = 3.14159265358979 / 2.0;
+  localparam real TRIAL_ANGLE = 3.14159265358979 / 10.0;
   localparam int unsigned TOTAL_SLOTS = PHASE_SLOTS.sum();
   localparam int unsigned WATCHDOG_CYCLES = TOTAL_SLOTS * SLOT_CYCLES + PHASES * DRAIN_CYCLES
       + 1000;
@@ -150,6 +154,7 @@ module tb_sal_engine;
   int unsigned     small_mu_percent;
   int unsigned     init_permille;
   bit              grid_phase;
+  bit              fixed_phase;
   chan_cfg_t       grid_cfg         [NUM_CHANNELS];
   bit              grid_commit      [NUM_CHANNELS];
 
@@ -187,8 +192,10 @@ module tb_sal_engine;
   // the reset values, 4 is random, 5 puts every threshold at zero so that
   // constant inputs meet the comparisons at equality, 6 leaves the plateau
   // rule as the only way to declare and keeps a channel with eps noise from
-  // locking. The equalizer hold stays short where the rules must act within
-  // a phase of about a thousand symbols per channel.
+  // locking, 7 sets LOCK_PWR where a constellation turned by 18 degrees
+  // passes on a trial grid and fails on the normal one. The equalizer hold
+  // stays short where the rules must act within a phase of about a thousand
+  // symbols per channel.
   function automatic global_cfg_t random_thresholds(input int kind);
     global_cfg_t value;
     value = glb;
@@ -218,6 +225,17 @@ module tb_sal_engine;
         value.eq_hold = chance(50) ? '0 : AID_COUNT_W'($urandom_range(40));
         value.plateau_arm = chance(50) ? '0 : AID_COUNT_W'($urandom_range(600));
         value.plateau_horizon = 3'($urandom_range(7, 1));
+      end
+      7: begin
+        value.lock_var = '0;
+        value.unlock_var = '1;
+        value.lock_pwr = 28'($urandom_range(1 << 17));
+        value.unlock_pwr = '1;
+        value.sat_limit = '1;
+        value.acq_timeout = '1;
+        value.eq_hold = '0;
+        value.plateau_arm = '0;
+        value.plateau_horizon = '0;
       end
       6: begin
         value.lock_var = '0;
@@ -437,7 +455,7 @@ module tb_sal_engine;
     bit          commit;
 
     // Requests sampled at the pick
-    if (grid_phase) begin
+    if (fixed_phase) begin
       commit = grid_commit[channel];
       cfg_next = commit ? grid_cfg[channel] : active_cfg[channel];
       grid_commit[channel] = 1'b0;
@@ -463,7 +481,7 @@ module tb_sal_engine;
       init_due[channel] = INIT_REACQ;
       hits["mode change reacquire"]++;
     end
-    if (chance(1) && !grid_phase) begin
+    if (chance(1) && !fixed_phase) begin
       restyle(channel);
     end
 
@@ -578,6 +596,8 @@ module tb_sal_engine;
     if (result.init == INIT_FULL) hits["init full"]++;
     if (result.init == INIT_REACQ) hits["init reacquire"]++;
     if (result.declare) hits["declare"]++;
+    if (result.declare && !result.window_end) hits["rotated-grid declare"]++;
+    if (result.state.trial_run == 2'd1) hits["rotated-grid window"]++;
     if (result.window_end) hits["window end"]++;
     if (result.symbol.lock) hits["locked"]++;
     if (result.state.tracking && !record.header.state.tracking) hits["auto tracking"]++;
@@ -650,6 +670,10 @@ module tb_sal_engine;
             64'(retire.state.eps_sq_sum));
     compare(record, "state.var_sum", 64'(expected.state.var_sum), 64'(retire.state.var_sum));
     compare(record, "state.pwr64", 64'(expected.state.pwr64), 64'(retire.state.pwr64));
+    compare(record, "state.trial_pos64", 64'(expected.state.trial_pos64),
+            64'(retire.state.trial_pos64));
+    compare(record, "state.trial_neg64", 64'(expected.state.trial_neg64),
+            64'(retire.state.trial_neg64));
     compare(record, "state.pwr256", 64'(expected.state.pwr256), 64'(retire.state.pwr256));
     for (int k = 0; k < PWR_HIST_DEPTH; k++) begin
       compare(record, $sformatf("state.pwr_hist[%0d]", k), 64'(expected.state.pwr_hist[k]),
@@ -660,6 +684,7 @@ module tb_sal_engine;
     compare(record, "state.flag_sum", 64'(expected.state.flag_sum), 64'(retire.state.flag_sum));
     compare(record, "state.lock_run", 64'(expected.state.lock_run), 64'(retire.state.lock_run));
     compare(record, "state.bad_run", 64'(expected.state.bad_run), 64'(retire.state.bad_run));
+    compare(record, "state.trial_run", 64'(expected.state.trial_run), 64'(retire.state.trial_run));
     compare(record, "state.acq_windows", 64'(expected.state.acq_windows),
             64'(retire.state.acq_windows));
   endtask
@@ -887,6 +912,7 @@ module tb_sal_engine;
       small_mu_percent = PHASE_SMALL_MU[phase];
       init_permille = PHASE_INIT[phase];
       grid_phase = PHASE_THRESHOLDS[phase] == GRID_THRESHOLDS;
+      fixed_phase = grid_phase || PHASE_THRESHOLDS[phase] == ROTATED_THRESHOLDS;
       // Grid channels are committed and fully initialized at their first pick.
       // On these three grids the rounding leaves a spread of eps that keeps
       // LOCK_VAR = 0 out of reach, and a reference tap of 0 or 1 gives the
@@ -910,6 +936,37 @@ module tb_sal_engine;
           init_due[c] = INIT_FULL;
           generation[c] = generation[c] + 1'b1;
           style[c] = "grid";
+        end
+      end
+      // Rotated channels start 18 degrees off a quarter turn, in a PI loop
+      // too slow to move them within the phase and with the equalizer nearly
+      // frozen. One channel in four stays on the grid or runs a gain-one loop.
+      if (PHASE_THRESHOLDS[phase] == ROTATED_THRESHOLDS) begin
+        for (int c = 0; c < channel_limit; c++) begin
+          grid_cfg[c] = random_cfg();
+          grid_cfg[c].mu_acq = 5'd31;
+          grid_cfg[c].mu_trk = 5'd31;
+          grid_cfg[c].leak = '0;
+          grid_cfg[c].loop_mode = chance(50) ? LOOP_TRK : LOOP_AUTO;
+          grid_cfg[c].loop_kp = 4'd15;
+          grid_cfg[c].loop_ki = 5'd31;
+          grid_cfg[c].acq_kp = 4'd15;
+          grid_cfg[c].acq_ki = 5'd31;
+          grid_commit[c] = 1'b1;
+          init_due[c] = INIT_FULL;
+          generation[c] = generation[c] + 1'b1;
+          style[c] = "clean";
+          rotation[c] = 0.0;
+          scale[c] = 1.0;
+          noise[c] = chance(50) ? 0.0 : 2.0;
+          phase_angle[c] = real'($urandom_range(3)) * QUARTER_TURN +
+              (chance(50) ? TRIAL_ANGLE : -TRIAL_ANGLE);
+          if (c % 4 == 3) begin
+            phase_angle[c] = 0.0;
+            if (chance(50)) begin
+              grid_cfg[c].loop_mode = LOOP_ACQ;
+            end
+          end
         end
       end
       if (PHASE_THRESHOLDS[phase] == 5) begin
@@ -962,6 +1019,8 @@ module tb_sal_engine;
         "init full",
         "init reacquire",
         "declare",
+        "rotated-grid window",
+        "rotated-grid declare",
         "window end",
         "locked",
         "auto tracking",
