@@ -157,10 +157,12 @@ sal_scheduler_ARGS  := +seed=1
 # Top-level tests. Stimulus is generated into the build folder from the case
 # files. The three tests share the binary built for top_smoke, and top_solo
 # runs every channel of mix16 alone and compares its output with mix16's.
-TOP_TB_FILES  := $(RTL_F) dv/model/sal_model.vlt dv/model/sal_model_pkg.sv \
-  dv/top/sal_tb_pkg.sv dv/top/sal_scenario_pkg.sv dv/top/tb_sal_demod.sv
-TOP_TB_SIM     = $(BUILD_DIR)/top_smoke/obj/sim
-SOLO_CHANNELS := 00 01 02 03 04 05 06 07 08 09 10 11 12 13 14 15
+TB_HARNESS_FILES := dv/top/sal_apb_if.sv dv/top/sal_tb_harness.sv
+TOP_TB_BENCH     := dv/model/sal_model.vlt dv/model/sal_model_pkg.sv dv/top/sal_tb_pkg.sv \
+  dv/top/sal_scenario_pkg.sv $(TB_HARNESS_FILES) dv/top/tb_sal_demod.sv
+TOP_TB_FILES     := $(RTL_F) $(TOP_TB_BENCH)
+TOP_TB_SIM        = $(BUILD_DIR)/top_smoke/obj/sim
+SOLO_CHANNELS    := 00 01 02 03 04 05 06 07 08 09 10 11 12 13 14 15
 
 $(BUILD_DIR)/stim/%/done: dv/tests/cases/%.json dv/scripts/sal_stimulus.py
 	@mkdir -p $(@D)
@@ -223,7 +225,8 @@ $(BUILD_DIR)/top_solo/status: $(BUILD_DIR)/top_mix16/status FORCE
 
 # Register map, admission, partition, reset and interrupt tests. They share
 # the binary built for regs_map and select their test with +test.
-REGS_TB_FILES := $(RTL_F) dv/model/sal_model.vlt dv/model/sal_model_pkg.sv dv/top/tb_sal_regs.sv
+REGS_TB_FILES := $(RTL_F) dv/model/sal_model.vlt dv/model/sal_model_pkg.sv $(TB_HARNESS_FILES) \
+  dv/top/tb_sal_regs.sv
 REGS_TB_SIM    = $(BUILD_DIR)/regs_map/obj/sim
 REGS_SHARED   := regs_admission regs_partition regs_reset regs_irq regs_race
 
@@ -703,8 +706,7 @@ netlist-test: netlist-check $(NETLIST_DIR)/asap7_cells.v $(BUILD_DIR)/stim/smoke
 	@$(VERILATOR) $(NETLIST_VERILATOR_FLAGS) --Mdir $(NETLIST_DIR)/smoke/obj -o sim \
 	  --top-module tb_sal_demod -DSAL_NETLIST +incdir+dv/model +incdir+dv/top \
 	  rtl/sal_pkg.sv $(NETLIST_DIR)/asap7_cells.v $(NETLIST_DIR)/sal_demod_netlist.v $(ASAP7_MODELS) \
-	  dv/model/sal_model.vlt dv/model/sal_model_pkg.sv dv/top/sal_tb_pkg.sv dv/top/sal_scenario_pkg.sv \
-	  dv/top/tb_sal_demod.sv \
+	  $(TOP_TB_BENCH) \
 	  > $(NETLIST_DIR)/smoke/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/smoke/build.log; exit 1; }
 	@echo "[netlist] smoke: run"
 	@if $(NETLIST_DIR)/smoke/obj/sim $(SIM_FLAGS) $(top_smoke_ARGS) > $(NETLIST_DIR)/smoke/run.log 2>&1 \

@@ -30,6 +30,18 @@ programs the block over APB, models the sink with per-channel places, random
 channel against its own model instance. It builds with random initial state
 and assertions on.
 
+The register tests and the top-level tests have separate top modules,
+``tb_sal_regs`` for ``regs_*`` and ``tb_sal_demod`` for ``top_*``, each built
+on its own. Both instantiate one harness, ``sal_tb_harness``, which holds the
+block and its ports, the clock, the watchdog and the reset sequence, and tests
+reach the block as ``harness.dut``. The APB bus is the ``sal_apb_if``
+interface inside the harness. It provides single accesses, back-to-back write
+bursts and a master process that serves queued requests and returns the wait
+states it saw. Netlist builds define ``SAL_NETLIST``, which leaves out the
+testbench monitors of internal nets, because a netlist does not have them. The
+X check of the netlist runs in Icarus Verilog, which rejects the RTL package
+that the harness imports, so that testbench keeps a port block of its own.
+
 Random runs draw one scenario per seed with ``randomize()`` on the
 ``sal_scenario`` class (``dv/top/sal_scenario_pkg.sv``): enabled channels,
 rates under the admission cap, constellations, loop modes, step sizes and

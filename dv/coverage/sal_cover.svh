@@ -19,23 +19,23 @@ initial begin
   cover_blocked   = '0;
 end
 
-always @(posedge clk) begin
-  if (!rst_n) begin
+always @(posedge harness.clk) begin
+  if (!harness.rst_n) begin
     cover_in_flight <= '0;
   end else begin
-    if (dut.pick.valid) begin
-      cover_in_flight[dut.pick.channel] <= 1'b1;
+    if (harness.dut.pick.valid) begin
+      cover_in_flight[harness.dut.pick.channel] <= 1'b1;
     end
-    if (dut.retire.valid) begin
-      cover_in_flight[dut.retire.channel] <= 1'b0;
+    if (harness.dut.retire.valid) begin
+      cover_in_flight[harness.dut.retire.channel] <= 1'b0;
     end
   end
-  if (dut.slot.valid) begin
-    cover_qam[dut.slot.channel] <= dut.slot.ctl.cfg.qam;
-    cover_was_locked[dut.slot.channel] <= dut.slot.state.locked;
+  if (harness.dut.slot.valid) begin
+    cover_qam[harness.dut.slot.channel] <= harness.dut.slot.ctl.cfg.qam;
+    cover_was_locked[harness.dut.slot.channel] <= harness.dut.slot.state.locked;
   end
-  cover_blocked <= dut.egress_events.blocked;
-  if (m_axis_tvalid && m_axis_tready) begin
+  cover_blocked <= harness.dut.egress_events.blocked;
+  if (harness.m_axis_tvalid && harness.m_axis_tready) begin
     cover_beat_sent <= 1'b1;
   end
 end
@@ -44,39 +44,43 @@ end
 // Retired symbols
 // ============================================================================
 cover_retire_qam16 :
-cover property (@(posedge clk) disable iff (!rst_n)
-  dut.retire.valid && cover_qam[dut.retire.channel] == QAM16);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && cover_qam[harness.dut.retire.channel] == QAM16);
 cover_retire_qam32 :
-cover property (@(posedge clk) disable iff (!rst_n)
-  dut.retire.valid && cover_qam[dut.retire.channel] == QAM32);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && cover_qam[harness.dut.retire.channel] == QAM32);
 cover_retire_qam64 :
-cover property (@(posedge clk) disable iff (!rst_n)
-  dut.retire.valid && cover_qam[dut.retire.channel] == QAM64);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && cover_qam[harness.dut.retire.channel] == QAM64);
 cover_retire_qam128 :
-cover property (@(posedge clk) disable iff (!rst_n)
-  dut.retire.valid && cover_qam[dut.retire.channel] == QAM128);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && cover_qam[harness.dut.retire.channel] == QAM128);
 cover_retire_qam256 :
-cover property (@(posedge clk) disable iff (!rst_n)
-  dut.retire.valid && cover_qam[dut.retire.channel] == QAM256);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && cover_qam[harness.dut.retire.channel] == QAM256);
 
 cover_lock_reached :
-cover property (@(posedge clk) disable iff (!rst_n)
-  dut.retire.valid && dut.retire.state.locked && !cover_was_locked[dut.retire.channel]);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && harness.dut.retire.state.locked
+  && !cover_was_locked[harness.dut.retire.channel]);
 cover_declaration :
-cover property (@(posedge clk) disable iff (!rst_n) dut.retire.valid && dut.retire.declare);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && harness.dut.retire.declare);
 cover_flags_clear :
-cover property (@(posedge clk) disable iff (!rst_n) dut.retire.valid && dut.retire.flags == 2'b00);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && harness.dut.retire.flags == 2'b00);
 cover_tap_saturation :
-cover property (@(posedge clk) disable iff (!rst_n) dut.retire.valid && dut.retire.sat_count != '0);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && harness.dut.retire.sat_count != '0);
 
 // ============================================================================
 // Egress, resets and credits
 // ============================================================================
 cover_block_timeout :
-cover property (@(posedge clk) disable iff (!rst_n)
-  (dut.egress_events.blocked & ~cover_blocked) != '0);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  (harness.dut.egress_events.blocked & ~cover_blocked) != '0);
 cover_reset_in_flight :
-cover property (@(posedge clk) disable iff (!rst_n)
-  (dut.chan_ctl.chan_reset & cover_in_flight) != '0);
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  (harness.dut.chan_ctl.chan_reset & cover_in_flight) != '0);
 cover_credit_restart :
-cover property (@(posedge clk) cover_beat_sent && $rose(credit_restart));
+cover property (@(posedge harness.clk) cover_beat_sent && $rose(harness.credit_restart));

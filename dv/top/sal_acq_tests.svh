@@ -97,9 +97,10 @@ endfunction
 // ==========================================================================
 // Output monitor
 // ==========================================================================
-always @(posedge clk) begin
-  if (env_ready && rst_n === 1'b1 && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
-    acq_take_beat(int'(m_axis_tdest), m_axis_tuser);
+always @(posedge harness.clk) begin
+  if (env_ready && harness.rst_n === 1'b1 && harness.m_axis_tvalid === 1'b1
+      && harness.m_axis_tready === 1'b1) begin
+    acq_take_beat(int'(harness.m_axis_tdest), harness.m_axis_tuser);
   end
 end
 
@@ -335,7 +336,7 @@ task automatic acq_deposit_rotation(input int unsigned channel, output longint u
   for (int unsigned r = 0; r < NUM_ROWS; r++) begin
     address = NUM_ROWS * channel + r;
 `ifdef SAL_BEHAVIOURAL_CONTEXT
-    row = dut.u_context.u_context_ram.memory[address];
+    row = harness.dut.u_context.u_context_ram.memory[address];
 `endif
     for (int unsigned k = 0; k < ROW_TAPS; k++) begin
       if (row.taps[k] != model_taps[ROW_TAPS*r+k]) begin
@@ -352,7 +353,7 @@ task automatic acq_deposit_rotation(input int unsigned channel, output longint u
       row.taps[k] = model_taps[ROW_TAPS*r+k];
     end
 `ifdef SAL_BEHAVIOURAL_CONTEXT
-    dut.u_context.u_context_ram.memory[address] = row;
+    harness.dut.u_context.u_context_ram.memory[address] = row;
 `endif
   end
   board.model[channel].write_taps(model_taps);
@@ -588,8 +589,8 @@ task automatic acq_check_registers();
   if (data[IRQ_DECLARE] != (declared_mask != '0)) begin
     acq_fail($sformatf("IRQ_STATUS reads 0x%02h with DECLARED 0x%04h", data, declared_mask));
   end
-  if (irq !== (declared_mask != '0)) begin
-    acq_fail($sformatf("irq is %b with only the declaration interrupt enabled", irq));
+  if (harness.irq !== (declared_mask != '0)) begin
+    acq_fail($sformatf("irq is %b with only the declaration interrupt enabled", harness.irq));
   end
 endtask
 

@@ -90,7 +90,7 @@ endfunction
 
 task automatic tready_window(input longint unsigned length);
   tready_low = 1'b1;
-  m_axis_tready <= 1'b0;
+  harness.m_axis_tready <= 1'b0;
   wait_cycles(length);
   tready_low = 1'b0;
 endtask
@@ -103,8 +103,8 @@ longint unsigned lock_beats = 0;
 initial begin
   forever begin
     @(tick);
-    if (rst_n === 1'b1 && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1
-        && m_axis_tuser === 1'b1) begin
+    if (harness.rst_n === 1'b1 && harness.m_axis_tvalid === 1'b1 && harness.m_axis_tready === 1'b1
+        && harness.m_axis_tuser === 1'b1) begin
       lock_beats++;
     end
   end
@@ -273,8 +273,7 @@ localparam longint unsigned RELEASE_LIMIT = 16;
 longint unsigned release_offset;
 
 function automatic bit ports_idle();
-  return s_axis_tready === 1'b0 && m_axis_tvalid === 1'b0 && credit_ready === 1'b0
-        && pready === 1'b0 && credit_restart === 1'b1;
+  return harness.ports_idle();
 endfunction
 
 // Port activity from a release to the first accepting cycle, seen at the
@@ -290,10 +289,10 @@ initial begin
   forever begin
     @(tick);
     if (watch_release) begin
-      if (first_ready_cycle == 0 && s_axis_tready === 1'b1) begin
+      if (first_ready_cycle == 0 && harness.s_axis_tready === 1'b1) begin
         first_ready_cycle = cycle;
       end
-      if (first_psel_cycle == 0 && psel === 1'b1) begin
+      if (first_psel_cycle == 0 && harness.apb.psel === 1'b1) begin
         first_psel_cycle = cycle;
       end
       if (held_cycle == 0 && board.ignored_samples[watch_channel] > watch_ignored) begin
@@ -319,7 +318,7 @@ task automatic global_reset_once(input int unsigned round);
     @(tick);
   end while (!source.holding);
   watch_channel = 32'(source.hold_channel);
-  #(CLOCK_HALF / 2) rst_n = 1'b0;
+  harness.assert_reset();
   $display("GLOBAL reset %0d asserted in cycle %0d, channel %0d sample held", round, cycle + 1,
            watch_channel);
 
@@ -344,7 +343,7 @@ task automatic global_reset_once(input int unsigned round);
   fresh_board('0);
 
   wait_cycles(64'(RESET_CYCLES + test_rng.below(20)));
-  rst_n <= 1'b1;
+  harness.rst_n <= 1'b1;
   release_cycle = cycle + 1;
   watch_ignored = 0;
   first_ready_cycle = 0;
@@ -452,7 +451,10 @@ localparam longint unsigned QUOTA_MIN_DROPS = 20;
 localparam longint unsigned QUOTA_CREDIT_LIMIT = 4000;
 localparam int unsigned QUOTA_VARIANTS = 7;
 
+// Netlist builds leave out the monitor below, the only reader of the flag
+/* verilator lint_off UNUSEDSIGNAL */
 bit quota_watch = 1'b0;
+/* verilator lint_on UNUSEDSIGNAL */
 longint unsigned push_cycles[NUM_CHANNELS][$];
 longint unsigned pop_cycles[NUM_CHANNELS][$];
 longint unsigned reset_cycles[NUM_CHANNELS][$];
@@ -462,15 +464,16 @@ longint unsigned reset_cycles[NUM_CHANNELS][$];
 initial begin
   forever begin
     @(tick);
-    if (quota_watch && rst_n === 1'b1) begin
-      if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && enabled_model[s_axis_tdest]) begin
-        push_cycles[s_axis_tdest].push_back(cycle);
+    if (quota_watch && harness.rst_n === 1'b1) begin
+      if (harness.s_axis_tvalid === 1'b1 && harness.s_axis_tready === 1'b1
+          && enabled_model[harness.s_axis_tdest]) begin
+        push_cycles[harness.s_axis_tdest].push_back(cycle);
       end
-      if (dut.sample_req.valid) begin
-        pop_cycles[dut.sample_req.channel].push_back(cycle);
+      if (harness.dut.sample_req.valid) begin
+        pop_cycles[harness.dut.sample_req.channel].push_back(cycle);
       end
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        if (dut.chan_ctl.chan_reset[c]) begin
+        if (harness.dut.chan_ctl.chan_reset[c]) begin
           reset_cycles[c].push_back(cycle);
         end
       end
@@ -599,7 +602,7 @@ task automatic test_quotas_full();
   // Window
   start = cycle;
   tready_low = 1'b1;
-  m_axis_tready <= 1'b0;
+  harness.m_axis_tready <= 1'b0;
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     board.hold[c] = 1'b1;
     sink.withhold[c] = 1'b1;

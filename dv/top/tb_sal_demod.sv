@@ -13,75 +13,14 @@ module tb_sal_demod;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned RESET_SETTLE = 2;
   localparam int unsigned READY_TIMEOUT = 100;
-  localparam int unsigned APB_TIMEOUT = 64;
   localparam longint unsigned DRAIN_TIMEOUT = 50000;
   localparam int unsigned IDLE_CYCLES = 3000;
   localparam longint unsigned DEFAULT_MAX_CYCLES = 1000000;
 
-  // ==========================================================================
-  // Block and ports
-  // ==========================================================================
-  logic            clk;
-  logic            rst_n;
-
-  logic            s_axis_tvalid;
-  logic            s_axis_tready;
-  logic [    31:0] s_axis_tdata;
-  logic [CH_W-1:0] s_axis_tdest;
-
-  logic            m_axis_tvalid;
-  logic            m_axis_tready;
-  logic [    31:0] m_axis_tdata;
-  logic            m_axis_tuser;
-  logic [CH_W-1:0] m_axis_tdest;
-
-  logic            credit_valid;
-  logic            credit_ready;
-  logic [CH_W-1:0] credit_dest;
-  logic            credit_restart;
-
-  logic            psel;
-  logic            penable;
-  logic            pwrite;
-  logic [    11:0] paddr;
-  logic [    31:0] pwdata;
-  logic [     3:0] pstrb;
-  logic [     2:0] pprot;
-  logic [    31:0] prdata;
-  logic            pready;
-  logic            pslverr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            irq;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  sal_demod dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tdest  (s_axis_tdest),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tuser  (m_axis_tuser),
-      .m_axis_tdest  (m_axis_tdest),
-      .credit_valid  (credit_valid),
-      .credit_ready  (credit_ready),
-      .credit_dest   (credit_dest),
-      .credit_restart(credit_restart),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .irq           (irq)
-  );
+  sal_tb_harness #(
+      .CLOCK_HALF(CLOCK_HALF),
+      .RESET_SKEW(CLOCK_HALF / 2)
+  ) harness ();
 
   // ==========================================================================
   // Environment
@@ -117,75 +56,12 @@ module tb_sal_demod;
   endfunction
 
   // ==========================================================================
-  // Clock and watchdog
-  // ==========================================================================
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF) clk = !clk;
-  end
-
-  always @(posedge clk) begin
-    if (cycle > max_cycles) begin
-      $fatal(1, "FAIL: test %s seed %0d: watchdog expired after %0d cycles", test_name, seed,
-             max_cycles);
-    end
-  end
-
-  // ==========================================================================
   // APB master
   // ==========================================================================
-  realtime apb_release_time = -1.0;
-
-  function automatic void check_apb_start();
-    if ($realtime == apb_release_time) begin
-      fail("APB access started in the time step of a release, use a burst");
-    end
-  endfunction
-
-  // Signals are driven after a rising edge and sampled at the next one, so
-  // any number of wait states is handled.
-  task automatic apb_access(input bit write, input logic [11:0] address,
-                            input logic [31:0] write_data, output logic [31:0] read_data,
-                            output logic error);
-    @(posedge clk);
-    apb_access_now(write, address, write_data, read_data, error);
-  endtask
-
-  // Starts the setup phase in the cycle after the current edge, so a write
-  // begun at the tick of cycle n completes in cycle n + 3.
-  task automatic apb_access_now(input bit write, input logic [11:0] address,
-                                input logic [31:0] write_data, output logic [31:0] read_data,
-                                output logic error);
-    int unsigned waits;
-    check_apb_start();
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= address;
-    pwdata  <= write_data;
-    pstrb   <= 4'hF;
-    pprot   <= 3'b000;
-    @(posedge clk);
-    penable <= 1'b1;
-    waits = 0;
-    do begin
-      @(posedge clk);
-      waits++;
-      if (waits > APB_TIMEOUT) begin
-        fail($sformatf("APB access to 0x%03h never completed", address));
-      end
-    end while (pready !== 1'b1);
-    read_data = prdata;
-    error = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    apb_release_time = $realtime;
-  endtask
-
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data);
     logic [31:0] unused_data;
     logic        error;
-    apb_access(1'b1, address, data, unused_data, error);
+    harness.apb.access(1'b1, address, data, unused_data, error);
     if (error !== 1'b0) begin
       fail($sformatf("APB write 0x%08h to 0x%03h returned pslverr", data, address));
     end
@@ -194,50 +70,15 @@ module tb_sal_demod;
   task automatic apb_write_now(input logic [11:0] address, input logic [31:0] data);
     logic [31:0] unused_data;
     logic        error;
-    apb_access_now(1'b1, address, data, unused_data, error);
+    harness.apb.access_now(1'b1, address, data, unused_data, error);
     if (error !== 1'b0) begin
       fail($sformatf("APB write 0x%08h to 0x%03h returned pslverr", data, address));
     end
   endtask
 
-  // Back-to-back writes with no idle cycle between them. psel is assigned
-  // once per edge only, because two nonblocking assignments to it in one time
-  // step do not resolve reliably in suspended processes.
-  task automatic apb_write_burst(input logic [11:0] addresses[$], input logic [31:0] values[$]);
-    int unsigned waits;
-    check_apb_start();
-    foreach (addresses[k]) begin
-      if (k == 0) begin
-        psel <= 1'b1;
-      end
-      penable <= 1'b0;
-      pwrite  <= 1'b1;
-      paddr   <= addresses[k];
-      pwdata  <= values[k];
-      pstrb   <= 4'hF;
-      pprot   <= 3'b000;
-      @(posedge clk);
-      penable <= 1'b1;
-      waits = 0;
-      do begin
-        @(posedge clk);
-        waits++;
-        if (waits > APB_TIMEOUT) begin
-          fail($sformatf("APB access to 0x%03h never completed", addresses[k]));
-        end
-      end while (pready !== 1'b1);
-      if (pslverr !== 1'b0) begin
-        fail($sformatf("APB write 0x%08h to 0x%03h returned pslverr", values[k], addresses[k]));
-      end
-    end
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    apb_release_time = $realtime;
-  endtask
-
   task automatic apb_read(input logic [11:0] address, output logic [31:0] data);
     logic error;
-    apb_access(1'b0, address, 32'h0, data, error);
+    harness.apb.access(1'b0, address, 32'h0, data, error);
     if (error !== 1'b0) begin
       fail($sformatf("APB read of 0x%03h returned pslverr", address));
     end
@@ -281,7 +122,7 @@ module tb_sal_demod;
     bit has_data;
     bit ready;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (dut.slot.valid && dut.slot.channel == chan_t'(c)) begin
+      if (harness.dut.slot.valid && harness.dut.slot.channel == chan_t'(c)) begin
         slots++;
         if (slot_seen[c] && cycle - slot_cycle[c] < slot_gap_min) begin
           slot_gap_min = cycle - slot_cycle[c];
@@ -303,14 +144,14 @@ module tb_sal_demod;
         picked[c] = 1'b0;
       end
 
-      if (dut.pick.valid && dut.pick.channel == chan_t'(c)) begin
+      if (harness.dut.pick.valid && harness.dut.pick.channel == chan_t'(c)) begin
         picked[c]  = waiting[c];
         waiting[c] = 1'b0;
       end
 
-      has_data = dut.t2_count[c] >= 2;
-      ready = has_data && dut.out_credit[c];
-      if (dut.retire.valid && dut.retire.channel == chan_t'(c)) begin
+      has_data = harness.dut.t2_count[c] >= 2;
+      ready = has_data && harness.dut.out_credit[c];
+      if (harness.dut.retire.valid && harness.dut.retire.channel == chan_t'(c)) begin
         waiting[c] = 1'b1;
         backlogged[c] = ready;
         data_waiting[c] = 1'b0;
@@ -396,7 +237,7 @@ module tb_sal_demod;
   task automatic observe();
 `ifndef SAL_NETLIST
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (dut.pick.valid && dut.pick.channel == chan_t'(c)) begin
+      if (harness.dut.pick.valid && harness.dut.pick.channel == chan_t'(c)) begin
         pick_phase = int'(cycle % 3);
         if (pick_known[c]) begin
           pick_gap[c] = cycle - last_pick[c];
@@ -411,26 +252,26 @@ module tb_sal_demod;
         end
         pick_count[c]++;
       end
-      if (dut.slot.valid && dut.slot.channel == chan_t'(c)) begin
+      if (harness.dut.slot.valid && harness.dut.slot.channel == chan_t'(c)) begin
         slot_known[c] = 1'b1;
         last_slot[c]  = cycle;
       end
-      if (dut.retire.valid && dut.retire.channel == chan_t'(c)) begin
+      if (harness.dut.retire.valid && harness.dut.retire.channel == chan_t'(c)) begin
         in_flight[c] = 1'b0;
       end
-      if (dut.sample_req.valid && dut.sample_req.channel == chan_t'(c)) begin
+      if (harness.dut.sample_req.valid && harness.dut.sample_req.channel == chan_t'(c)) begin
         pass_known[c] = 1'b1;
         last_pass[c]  = cycle;
       end
     end
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      seen_eligible[c] = enabled_model[c] && dut.t2_count[c] >= 2 && dut.out_credit[c]
-          && !in_flight[c];
-      seen_full[c] = !in_flight[c] && dut.out_credit[c] === 1'b0;
-      seen_presented[c] = m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1
-          && m_axis_tdest == chan_t'(c);
+      seen_eligible[c] = enabled_model[c] && harness.dut.t2_count[c] >= 2
+          && harness.dut.out_credit[c] && !in_flight[c];
+      seen_full[c] = !in_flight[c] && harness.dut.out_credit[c] === 1'b0;
+      seen_presented[c] = harness.m_axis_tvalid === 1'b1 && harness.m_axis_tready !== 1'b1
+          && harness.m_axis_tdest == chan_t'(c);
     end
-    if (dut.fill_high[SLOW_CHANNEL]) begin
+    if (harness.dut.fill_high[SLOW_CHANNEL]) begin
       fill_high_cycles++;
     end
 `endif
@@ -450,6 +291,7 @@ module tb_sal_demod;
     logic [15:0] bits;
     chan_t channel;
     int offset;
+    logic completing;
 
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (after_reset[c] && sample_valid && sample_channel == chan_t'(c)) begin
@@ -476,11 +318,12 @@ module tb_sal_demod;
           continue;
         end
 `ifndef SAL_NETLIST
-        if (dut.chan_ctl.chan_reset[c] !== 1'b1) begin
+        if (harness.dut.chan_ctl.chan_reset[c] !== 1'b1) begin
           fail($sformatf("chan_ctl.chan_reset of channel %0d not set in its reset cycle", c));
         end
 `endif
-        presented = m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1 && m_axis_tdest == channel;
+        presented = harness.m_axis_tvalid === 1'b1 && harness.m_axis_tready !== 1'b1
+            && harness.m_axis_tdest == channel;
         reset_count[c]++;
         offset = int'(cycle - last_slot[c]);
         if (slot_known[c] && offset < int'(SLOT_OFFSETS)) begin
@@ -496,7 +339,7 @@ module tb_sal_demod;
         end
         resets_in_flight += in_flight[c] ? 1 : 0;
 `ifndef SAL_NETLIST
-        resets_queue_full += !in_flight[c] && dut.out_credit[c] === 1'b0 ? 1 : 0;
+        resets_queue_full += !in_flight[c] && harness.dut.out_credit[c] === 1'b0 ? 1 : 0;
 `endif
         resets_beat_presented += presented ? 1 : 0;
         if (disable_due[c]) begin
@@ -511,37 +354,40 @@ module tb_sal_demod;
       disable_due = '0;
     end
 
-    if (psel && penable && pready === 1'b1 && !pwrite && paddr == REG_PENDING) begin
+    completing = harness.apb.psel && harness.apb.penable && harness.apb.pready === 1'b1;
+    if (completing && !harness.apb.pwrite && harness.apb.paddr == REG_PENDING) begin
       pending_read_cycle.push_back(cycle);
-      pending_read_data.push_back(prdata[15:0]);
+      pending_read_data.push_back(harness.apb.prdata[15:0]);
     end
 
-    if (psel && penable && pready === 1'b1 && pwrite && pstrb == 4'hF && pslverr !== 1'b1) begin
-      if (paddr == REG_CHAN_RESET) begin
-        reset_due   = pwdata[15:0];
+    if (completing && harness.apb.pwrite && harness.apb.pstrb == 4'hF
+        && harness.apb.pslverr !== 1'b1) begin
+      if (harness.apb.paddr == REG_CHAN_RESET) begin
+        reset_due   = harness.apb.pwdata[15:0];
         reset_cycle = cycle + 1;
-      end else if (paddr == REG_ENABLE) begin
-        disable_due = enabled_model & ~pwdata[15:0];
+      end else if (harness.apb.paddr == REG_ENABLE) begin
+        disable_due = enabled_model & ~harness.apb.pwdata[15:0];
         reset_cycle = cycle + 1;
         for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-          if (pwdata[c] && !enabled_model[c]) begin
+          if (harness.apb.pwdata[c] && !enabled_model[c]) begin
             board.enable_channel(chan_t'(c), decode_cfg(shadow[c][0], shadow[c][1], shadow[c][2]));
             pick_count[c] = 0;
           end
         end
-        enabled_model = pwdata[15:0];
-      end else if (paddr == REG_COMMIT) begin
+        enabled_model = harness.apb.pwdata[15:0];
+      end else if (harness.apb.paddr == REG_COMMIT) begin
         for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-          if (pwdata[c]) begin
+          if (harness.apb.pwdata[c]) begin
             commit_open[c] = 1'b1;
             commit_cycle[c] = cycle;
             commit_pick_before[c] = pick_known[c] ? last_pick[c] : 0;
           end
         end
-      end else if (paddr >= REG_CHAN_BASE && paddr < REG_CHAN_BASE + 12'(NUM_CHANNELS) * REG_CHAN_STRIDE
-                   && (paddr - REG_CHAN_BASE) % REG_CHAN_STRIDE < 12'h00C) begin
-        offset = 32'(paddr - REG_CHAN_BASE);
-        shadow[offset/int'(REG_CHAN_STRIDE)][(offset%int'(REG_CHAN_STRIDE))/4] = pwdata;
+      end else if (harness.apb.paddr >= REG_CHAN_BASE
+                   && harness.apb.paddr < REG_CHAN_BASE + 12'(NUM_CHANNELS) * REG_CHAN_STRIDE
+                   && (harness.apb.paddr - REG_CHAN_BASE) % REG_CHAN_STRIDE < 12'h00C) begin
+        offset = 32'(harness.apb.paddr - REG_CHAN_BASE);
+        shadow[offset/int'(REG_CHAN_STRIDE)][(offset%int'(REG_CHAN_STRIDE))/4] = harness.apb.pwdata;
       end
     end
   endtask
@@ -555,54 +401,52 @@ module tb_sal_demod;
     chan_t        channel;
     logic  [31:0] data;
     bit           valid;
-    bit           idle;
     bit           sample_valid;
 
     // Flops behind the reset synchronizer may reset only at the first edges
-    if (!rst_n) begin
+    if (!harness.rst_n) begin
       reset_edges++;
-      idle = s_axis_tready === 1'b0 && m_axis_tvalid === 1'b0 && credit_ready === 1'b0
-          && pready === 1'b0 && credit_restart === 1'b1;
-      if (reset_edges > RESET_SETTLE && !idle) begin
+      if (reset_edges > RESET_SETTLE && !harness.ports_idle()) begin
         fail("port handshakes not idle in reset");
       end
       return;
     end
 
     // Samples
-    sample_valid = s_axis_tvalid && s_axis_tready;
+    sample_valid = harness.s_axis_tvalid && harness.s_axis_tready;
     if (sample_valid) begin
-      board.add_sample(s_axis_tdest, s_axis_tdata, cycle);
+      board.add_sample(harness.s_axis_tdest, harness.s_axis_tdata, cycle);
       source.accepted();
     end
 
     // Symbols
-    if (beat_held && (m_axis_tvalid !== 1'b1 || m_axis_tdata !== held_data
-                      || m_axis_tuser !== held_user || m_axis_tdest !== held_dest)) begin
+    if (beat_held && (harness.m_axis_tvalid !== 1'b1 || harness.m_axis_tdata !== held_data
+                      || harness.m_axis_tuser !== held_user
+                      || harness.m_axis_tdest !== held_dest)) begin
       fail("m_axis beat changed before it transferred");
     end
-    if (m_axis_tvalid && m_axis_tready) begin
-      if (!sink.take_beat(m_axis_tdest)) begin
-        fail($sformatf("beat for channel %0d without a sink credit", m_axis_tdest));
+    if (harness.m_axis_tvalid && harness.m_axis_tready) begin
+      if (!sink.take_beat(harness.m_axis_tdest)) begin
+        fail($sformatf("beat for channel %0d without a sink credit", harness.m_axis_tdest));
       end
-      board.check_beat(m_axis_tdest, m_axis_tdata, m_axis_tuser, cycle);
+      board.check_beat(harness.m_axis_tdest, harness.m_axis_tdata, harness.m_axis_tuser, cycle);
       last_beat_cycle = cycle;
     end
-    beat_held = m_axis_tvalid && !m_axis_tready;
-    held_data = m_axis_tdata;
-    held_user = m_axis_tuser;
-    held_dest = m_axis_tdest;
+    beat_held = harness.m_axis_tvalid && !harness.m_axis_tready;
+    held_data = harness.m_axis_tdata;
+    held_user = harness.m_axis_tuser;
+    held_dest = harness.m_axis_tdest;
 
     observe();
     if (control_model) begin
-      control_monitor(sample_valid, s_axis_tdest);
+      control_monitor(sample_valid, harness.s_axis_tdest);
     end
 
     // Credits
-    if (credit_valid && credit_ready) begin
-      sink.take_credit(credit_dest);
+    if (harness.credit_valid && harness.credit_ready) begin
+      sink.take_credit(harness.credit_dest);
     end
-    sink.restart(credit_restart);
+    sink.restart(harness.credit_restart);
     sink.consume();
 
     measure();
@@ -614,18 +458,18 @@ module tb_sal_demod;
     end
     source.tick();
     valid = source.present(channel, data);
-    s_axis_tvalid <= valid;
-    s_axis_tdest  <= channel;
-    s_axis_tdata  <= data;
-    m_axis_tready <= tready_low ? 1'b0 : sink.tready();
+    harness.s_axis_tvalid <= valid;
+    harness.s_axis_tdest  <= channel;
+    harness.s_axis_tdata  <= data;
+    harness.m_axis_tready <= tready_low ? 1'b0 : sink.tready();
     valid = sink.credit(channel);
-    credit_valid <= valid;
-    credit_dest  <= channel;
+    harness.credit_valid <= valid;
+    harness.credit_dest  <= channel;
   endtask
 
   initial begin
     forever begin
-      @(posedge clk);
+      @(posedge harness.clk);
       cycle++;
       if (env_ready) begin
         on_clock();
@@ -757,7 +601,7 @@ module tb_sal_demod;
         values.push_back(scribbled[r]);
       end
     end
-    apb_write_burst(addresses, values);
+    harness.apb.write_burst(addresses, values);
     polls = 0;
     do begin
       apb_read(REG_PENDING, data);
@@ -940,7 +784,7 @@ module tb_sal_demod;
           waits++;
         end while (!seen_presented[channel] && waits < PRESENT_LIMIT);
         tready_low = 1'b1;
-        m_axis_tready <= 1'b0;
+        harness.m_axis_tready <= 1'b0;
         start = cycle;
       end
       AIM_STALLED: begin
@@ -956,7 +800,7 @@ module tb_sal_demod;
           end
         end while (starved && waits < PRESENT_LIMIT);
         tready_low = 1'b1;
-        m_axis_tready <= 1'b0;
+        harness.m_axis_tready <= 1'b0;
         stall_start = cycle;
         wait_cycles(STALL_LEAD + 64'(test_rng.below(150)));
         start = cycle;
@@ -1269,7 +1113,7 @@ module tb_sal_demod;
 
     @(tick);
     tready_low = 1'b1;
-    m_axis_tready <= 1'b0;
+    harness.m_axis_tready <= 1'b0;
     start = cycle;
     window_first.push_back(start > DROP_LEAD ? start - DROP_LEAD : 0);
     window_last.push_back(start + length);
@@ -1577,33 +1421,26 @@ module tb_sal_demod;
 
   task automatic reset_block();
     int unsigned waits;
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata  = '0;
-    s_axis_tdest  = '0;
-    m_axis_tready = 1'b0;
-    credit_valid  = 1'b0;
-    credit_dest   = '0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    pprot         = '0;
+    harness.s_axis_tvalid = 1'b0;
+    harness.s_axis_tdata  = '0;
+    harness.s_axis_tdest  = '0;
+    harness.m_axis_tready = 1'b0;
+    harness.credit_valid  = 1'b0;
+    harness.credit_dest   = '0;
+    harness.apb.idle();
 
     // A falling edge applies the asynchronous reset whatever the initial state
-    #(CLOCK_HALF / 2) rst_n = 1'b0;
+    harness.assert_reset();
     env_ready = 1'b1;
-    repeat (RESET_CYCLES + test_rng.below(8)) @(posedge clk);
-    rst_n <= 1'b1;
+    harness.release_reset(RESET_CYCLES + test_rng.below(8));
     waits = 0;
     do begin
-      @(posedge clk);
+      @(posedge harness.clk);
       waits++;
       if (waits > READY_TIMEOUT) begin
         fail("s_axis_tready never rose after reset");
       end
-    end while (s_axis_tready !== 1'b1);
+    end while (harness.s_axis_tready !== 1'b1);
   endtask
 
   task automatic enable_channels();
@@ -1636,11 +1473,11 @@ module tb_sal_demod;
     longint unsigned waits;
     source.start();
     while (!source.done()) begin
-      @(posedge clk);
+      @(posedge harness.clk);
     end
     waits = 0;
     while (board.outstanding() != 0) begin
-      @(posedge clk);
+      @(posedge harness.clk);
       waits++;
       if (waits > DRAIN_TIMEOUT) begin
         fail($sformatf(
@@ -1650,7 +1487,7 @@ module tb_sal_demod;
              ));
       end
     end
-    repeat (IDLE_CYCLES) @(posedge clk);
+    repeat (IDLE_CYCLES) @(posedge harness.clk);
     board.final_check();
   endtask
 
@@ -1693,7 +1530,7 @@ module tb_sal_demod;
     cycle = 0;
     reset_edges = 0;
     env_ready = 1'b0;
-    rst_n = 1'b1;
+    harness.rst_n = 1'b1;
     slots = 0;
     slot_gap_min = '1;
     slot_gap_max = 0;
@@ -1768,6 +1605,7 @@ module tb_sal_demod;
       solo = -1;
     end
 
+    harness.start($sformatf("test %s seed %0d", test_name, seed), max_cycles);
     source_rng = new(64'(seed) * 3 + 1);
     sink_rng = new(64'(seed) * 3 + 2);
     test_rng = new(64'(seed) * 3 + 3);

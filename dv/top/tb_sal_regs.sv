@@ -141,68 +141,11 @@ module tb_sal_regs;
   localparam logic [15:0] RATE_0M49 = 16'd1541;
   localparam int unsigned PART_SIZE_MIN = 16;
 
-  // ==========================================================================
-  // Block and ports
-  // ==========================================================================
-  logic            clk;
-  logic            rst_n;
-
-  logic            s_axis_tvalid;
-  logic            s_axis_tready;
-  logic [    31:0] s_axis_tdata;
-  logic [CH_W-1:0] s_axis_tdest;
-
-  logic            m_axis_tvalid;
-  logic            m_axis_tready;
-  logic [    31:0] m_axis_tdata;
-  logic            m_axis_tuser;
-  logic [CH_W-1:0] m_axis_tdest;
-
-  logic            credit_valid;
-  logic            credit_ready;
-  logic [CH_W-1:0] credit_dest;
-  logic            credit_restart;
-
-  logic            psel;
-  logic            penable;
-  logic            pwrite;
-  logic [    11:0] paddr;
-  logic [    31:0] pwdata;
-  logic [     3:0] pstrb;
-  logic [     2:0] pprot;
-  logic [    31:0] prdata;
-  logic            pready;
-  logic            pslverr;
-  logic            irq;
-
-  sal_demod dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tdest  (s_axis_tdest),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tuser  (m_axis_tuser),
-      .m_axis_tdest  (m_axis_tdest),
-      .credit_valid  (credit_valid),
-      .credit_ready  (credit_ready),
-      .credit_dest   (credit_dest),
-      .credit_restart(credit_restart),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .irq           (irq)
-  );
+  sal_tb_harness #(
+      .CLOCK_HALF(CLOCK_HALF),
+      .RESET_SKEW(RESET_SKEW),
+      .APB_WAIT_LIMIT(APB_WAIT_LIMIT)
+  ) harness ();
 
   // ==========================================================================
   // Run state
@@ -255,21 +198,6 @@ module tb_sal_regs;
   function automatic bit sink_chance(input int unsigned percent);
     return sink_random() % 100 < percent;
   endfunction
-
-  // ==========================================================================
-  // Clock and watchdog
-  // ==========================================================================
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF) clk = !clk;
-  end
-
-  always @(posedge clk) begin
-    if (cycle_now() > max_cycles) begin
-      $fatal(1, "FAIL: test %s seed %0d: watchdog expired after %0d cycles", test_name, seed,
-             max_cycles);
-    end
-  end
 
   // ==========================================================================
   // Register table
@@ -392,32 +320,31 @@ module tb_sal_regs;
   // ==========================================================================
   // APB master
   // ==========================================================================
-  // One process runs every access and its check, so the many call sites stay
-  // small. A request made right after a rising edge starts its setup cycle at
-  // once, pready is sampled in the middle of each access cycle, and the
-  // caller resumes right after the edge that ends the completion cycle.
-  // The simulator (5.052) drops the second of two nonblocking writes that
-  // one process makes to a signal from two resumptions at the same time, so
-  // an access that follows another at once waits one idle cycle.
+  // Every access goes through the master process of the bus and is checked
+  // for one wait state.
   typedef enum logic [1:0] {
     CHECK_NONE,
     CHECK_ERROR,
     CHECK_VALUE
   } check_e;
 
-  bit            apb_busy = 1'b0;
-  bit            apb_request_write;
-  logic   [11:0] apb_request_address;
-  logic   [31:0] apb_request_data;
-  logic   [ 3:0] apb_request_strobe;
-  check_e        apb_request_check;
-  logic          apb_request_error;
-  logic   [31:0] apb_request_expected;
-  logic   [31:0] apb_request_care;
-  string         apb_request_text;
-  logic   [31:0] apb_response_data;
-  logic          apb_response_error;
+  bit                 apb_check_busy = 1'b0;
+  bit                 apb_request_write;
+  logic        [11:0] apb_request_address;
+  logic        [31:0] apb_request_data;
+  logic        [ 3:0] apb_request_strobe;
+  check_e             apb_request_check;
+  logic               apb_request_error;
+  logic        [31:0] apb_request_expected;
+  logic        [31:0] apb_request_care;
+  string              apb_request_text;
+  logic        [31:0] apb_response_data;
+  logic               apb_response_error;
+  logic               apb_response_early_ready;
+  int unsigned        apb_response_waits;
 
+  // The checks run in one process of their own, because the simulator
+  // expands every register access in place.
   task automatic apb_request(
       input bit write, input logic [11:0] address, input logic [31:0] write_data,
       input logic [3:0] strobe, input check_e check, input logic expect_error,
@@ -431,11 +358,32 @@ module tb_sal_regs;
     apb_request_expected = expected;
     apb_request_care = care;
     apb_request_text = context_text;
-    apb_busy = 1'b1;
-    wait (!apb_busy);
+    harness.apb.request(write, address, write_data, strobe, 3'(test_random()), apb_response_data,
+                        apb_response_error, apb_response_early_ready, apb_response_waits);
+    apb_check_busy = 1'b1;
+    wait (!apb_check_busy);
   endtask
 
   function automatic void apb_check();
+    if (apb_response_early_ready !== 1'b0) begin
+      error($sformatf(
+            "%s access to %s: pready %b in the first access cycle, expected 0",
+            apb_request_write ? "write" : "read",
+            reg_name(
+                apb_request_address
+            ),
+            apb_response_early_ready
+            ));
+    end
+    if (apb_response_waits != 1) begin
+      error($sformatf(
+            "access to %s took %0d wait states, expected 1",
+            reg_name(
+                apb_request_address
+            ),
+            apb_response_waits
+            ));
+    end
     case (apb_request_check)
       CHECK_ERROR: begin
         if (apb_response_error !== apb_request_error) begin
@@ -473,61 +421,11 @@ module tb_sal_regs;
     endcase
   endfunction
 
-  initial begin : apb_master
-    int unsigned waits;
-    realtime     finished;
-    finished = -1.0;
+  initial begin : apb_checker
     forever begin
-      wait (apb_busy);
-      if ($realtime == finished) begin
-        @(posedge clk);
-      end
-      psel    <= 1'b1;
-      penable <= 1'b0;
-      pwrite  <= apb_request_write;
-      paddr   <= apb_request_address;
-      pwdata  <= apb_request_data;
-      pstrb   <= apb_request_write ? apb_request_strobe : 4'h0;
-      pprot   <= 3'(test_random());
-      @(posedge clk);
-      penable <= 1'b1;
-      @(negedge clk);
-      if (pready !== 1'b0) begin
-        error($sformatf(
-              "%s access to %s: pready %b in the first access cycle, expected 0",
-              apb_request_write ? "write" : "read",
-              reg_name(
-                  apb_request_address
-              ),
-              pready
-              ));
-      end
-      waits = 1;
-      forever begin
-        @(posedge clk);
-        @(negedge clk);
-        if (pready === 1'b1) begin
-          break;
-        end
-        waits++;
-        if (waits > APB_WAIT_LIMIT) begin
-          $fatal(1, "FAIL: test %s seed %0d: access to %s never completed", test_name, seed,
-                 reg_name(apb_request_address));
-        end
-      end
-      if (waits != 1) begin
-        error($sformatf(
-              "access to %s took %0d wait states, expected 1", reg_name(apb_request_address), waits
-              ));
-      end
-      apb_response_data  = prdata;
-      apb_response_error = pslverr;
+      wait (apb_check_busy);
       apb_check();
-      @(posedge clk);
-      psel    <= 1'b0;
-      penable <= 1'b0;
-      finished = $realtime;
-      apb_busy = 1'b0;
+      apb_check_busy = 1'b0;
     end
   end
 
@@ -572,55 +470,57 @@ module tb_sal_regs;
   // read back by the access right after it.
   task automatic apb_back_to_back(input logic [11:0] address, input logic [31:0] values[$]);
     for (int k = 0; k < 2 * values.size(); k++) begin
-      psel    <= 1'b1;
-      penable <= 1'b0;
-      pwrite  <= k % 2 == 0;
-      paddr   <= address;
-      pwdata  <= values[k/2];
-      pstrb   <= k % 2 == 0 ? 4'hF : 4'h0;
-      @(posedge clk);
-      penable <= 1'b1;
-      @(negedge clk);
-      if (pready !== 1'b0) begin
-        error($sformatf("back-to-back access %0d: pready %b in the first access cycle", k, pready));
+      harness.apb.psel    <= 1'b1;
+      harness.apb.penable <= 1'b0;
+      harness.apb.pwrite  <= k % 2 == 0;
+      harness.apb.paddr   <= address;
+      harness.apb.pwdata  <= values[k/2];
+      harness.apb.pstrb   <= k % 2 == 0 ? 4'hF : 4'h0;
+      @(posedge harness.clk);
+      harness.apb.penable <= 1'b1;
+      @(negedge harness.clk);
+      if (harness.apb.pready !== 1'b0) begin
+        error($sformatf(
+              "back-to-back access %0d: pready %b in the first access cycle", k, harness.apb.pready
+              ));
       end
-      @(posedge clk);
-      @(negedge clk);
-      if (pready !== 1'b1 || pslverr !== 1'b0) begin
+      @(posedge harness.clk);
+      @(negedge harness.clk);
+      if (harness.apb.pready !== 1'b1 || harness.apb.pslverr !== 1'b0) begin
         error($sformatf(
               "back-to-back access %0d: pready %b pslverr %b in the second access cycle",
               k,
-              pready,
-              pslverr
+              harness.apb.pready,
+              harness.apb.pslverr
               ));
-      end else if (k % 2 == 1 && prdata !== values[k/2]) begin
+      end else if (k % 2 == 1 && harness.apb.prdata !== values[k/2]) begin
         error($sformatf(
               "back-to-back read of %s: 0x%08h, expected 0x%08h",
               reg_name(
                   address
               ),
-              prdata,
+              harness.apb.prdata,
               values[k/2]
               ));
       end
-      @(posedge clk);
+      @(posedge harness.clk);
     end
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    @(posedge clk);
+    harness.apb.psel    <= 1'b0;
+    harness.apb.penable <= 1'b0;
+    @(posedge harness.clk);
   endtask
 
   task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge clk);
+    repeat (count) @(posedge harness.clk);
   endtask
 
   task automatic expect_irq(input logic value, input string context_text);
     wait_cycles(IRQ_SETTLE);
-    @(negedge clk);
-    if (irq !== value) begin
-      error($sformatf("%s: irq %b, expected %b", context_text, irq, value));
+    @(negedge harness.clk);
+    if (harness.irq !== value) begin
+      error($sformatf("%s: irq %b, expected %b", context_text, harness.irq, value));
     end
-    @(posedge clk);
+    @(posedge harness.clk);
   endtask
 
   // ==========================================================================
@@ -944,75 +844,78 @@ module tb_sal_regs;
     int unsigned     c;
 
     now = cycle_now();
-    if (trace_apb && psel === 1'b1) begin
+    if (trace_apb && harness.apb.psel === 1'b1) begin
       $display("APB cycle %0d psel %b penable %b pwrite %b paddr %h pstrb %h pready %b pslverr %b",
-               now, psel, penable, pwrite, paddr, pstrb, pready, pslverr);
+               now, harness.apb.psel, harness.apb.penable, harness.apb.pwrite, harness.apb.paddr,
+               harness.apb.pstrb, harness.apb.pready, harness.apb.pslverr);
     end
 
     // Reset and release
-    idle = s_axis_tready === 1'b0 && m_axis_tvalid === 1'b0 && credit_ready === 1'b0
-        && pready === 1'b0 && credit_restart === 1'b1;
-    if (reset_seen && (rst_n !== 1'b1 || now < ready_cycle)) begin
+    idle = harness.ports_idle();
+    if (reset_seen && (harness.rst_n !== 1'b1 || now < ready_cycle)) begin
       if (!idle) begin
         error($sformatf(
               {
                 "ports not idle in reset or the first cycle after it: s_axis_tready %b ",
                 "m_axis_tvalid %b credit_ready %b pready %b credit_restart %b"
               },
-              s_axis_tready,
-              m_axis_tvalid,
-              credit_ready,
-              pready,
-              credit_restart
+              harness.s_axis_tready,
+              harness.m_axis_tvalid,
+              harness.credit_ready,
+              harness.apb.pready,
+              harness.credit_restart
               ));
       end
-    end else if (reset_seen && s_axis_tready !== 1'b1) begin
-      error($sformatf(
-            "s_axis_tready %b out of reset (ready from cycle %0d)", s_axis_tready, ready_cycle));
+    end else if (reset_seen && harness.s_axis_tready !== 1'b1) begin
+      error(
+          $sformatf(
+          "s_axis_tready %b out of reset (ready from cycle %0d)", harness.s_axis_tready, ready_cycle
+          ));
     end
-    if (reset_seen && now == ready_cycle && rst_n === 1'b1
-        && (credit_ready !== 1'b1 || credit_restart !== 1'b0)) begin
+    if (reset_seen && now == ready_cycle && harness.rst_n === 1'b1
+        && (harness.credit_ready !== 1'b1 || harness.credit_restart !== 1'b0)) begin
       error($sformatf(
             "second cycle after release: credit_ready %b credit_restart %b",
-            credit_ready,
-            credit_restart
+            harness.credit_ready,
+            harness.credit_restart
             ));
     end
-    if (credit_restart === 1'b1 && credit_ready === 1'b1) begin
+    if (harness.credit_restart === 1'b1 && harness.credit_ready === 1'b1) begin
       error("credit_ready high while credit_restart is high");
     end
 
     // Transfers
-    if (rst_n === 1'b1) begin
-      if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) begin
-        sample_transfer(s_axis_tdest, s_axis_tdata, now);
+    if (harness.rst_n === 1'b1) begin
+      if (harness.s_axis_tvalid === 1'b1 && harness.s_axis_tready === 1'b1) begin
+        sample_transfer(harness.s_axis_tdest, harness.s_axis_tdata, now);
       end
-      if (beat_held && (m_axis_tvalid !== 1'b1 || m_axis_tdata !== held_data
-                        || m_axis_tuser !== held_user || m_axis_tdest !== held_dest)) begin
+      if (beat_held && (harness.m_axis_tvalid !== 1'b1 || harness.m_axis_tdata !== held_data
+                        || harness.m_axis_tuser !== held_user
+                        || harness.m_axis_tdest !== held_dest)) begin
         error("m_axis beat changed before it transferred");
       end
-      if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
-        beat_transfer(m_axis_tdest, m_axis_tdata, m_axis_tuser);
+      if (harness.m_axis_tvalid === 1'b1 && harness.m_axis_tready === 1'b1) begin
+        beat_transfer(harness.m_axis_tdest, harness.m_axis_tdata, harness.m_axis_tuser);
       end
-      beat_held = m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1;
-      held_data = m_axis_tdata;
-      held_user = m_axis_tuser;
-      held_dest = m_axis_tdest;
-      if (credit_valid === 1'b1 && credit_ready === 1'b1) begin
+      beat_held = harness.m_axis_tvalid === 1'b1 && harness.m_axis_tready !== 1'b1;
+      held_data = harness.m_axis_tdata;
+      held_user = harness.m_axis_tuser;
+      held_dest = harness.m_axis_tdest;
+      if (harness.credit_valid === 1'b1 && harness.credit_ready === 1'b1) begin
         if (force_credit) begin
           force_credit = 1'b0;
           force_credit_cycle = now;
         end else begin
           offering = 1'b0;
         end
-        granted[credit_dest]++;
+        granted[harness.credit_dest]++;
       end
     end else begin
       beat_held = 1'b0;
     end
 
     // The block holds no credits while credit_restart is high
-    if (credit_restart !== 1'b0) begin
+    if (harness.credit_restart !== 1'b0) begin
       offering = 1'b0;
       for (int unsigned k = 0; k < NUM_CHANNELS; k++) begin
         granted[k] = 0;
@@ -1054,7 +957,7 @@ module tb_sal_regs;
 
     // Next sink inputs
     next_m_ready = sink_chance(ready_percent);
-    if (!offering && !force_credit && credit_restart === 1'b0) begin
+    if (!offering && !force_credit && harness.credit_restart === 1'b0) begin
       for (int unsigned offset = 0; offset < NUM_CHANNELS; offset++) begin
         c = (sink_pointer + offset) % NUM_CHANNELS;
         free_places = places[c] - granted[c] - occupied[c];
@@ -1071,19 +974,19 @@ module tb_sal_regs;
   endfunction
 
   // The clock may start with a falling edge at time zero, before the reset
-  always @(negedge clk) begin
+  always @(negedge harness.clk) begin
     if (traffic_on && reset_seen) begin
       on_negedge();
     end
   end
 
-  always @(posedge clk) begin
-    s_axis_tvalid <= next_s_valid;
-    s_axis_tdest  <= next_s_dest;
-    s_axis_tdata  <= next_s_data;
-    m_axis_tready <= next_m_ready;
-    credit_valid  <= next_credit_valid;
-    credit_dest   <= next_credit_dest;
+  always @(posedge harness.clk) begin
+    harness.s_axis_tvalid <= next_s_valid;
+    harness.s_axis_tdest  <= next_s_dest;
+    harness.s_axis_tdata  <= next_s_data;
+    harness.m_axis_tready <= next_m_ready;
+    harness.credit_valid  <= next_credit_valid;
+    harness.credit_dest   <= next_credit_dest;
   end
 
   // ==========================================================================
@@ -1095,8 +998,7 @@ module tb_sal_regs;
   // ports must accept.
   task automatic reset_block(input bit apb_in_reset);
     bit running;
-    #(RESET_SKEW);
-    rst_n = 1'b0;
+    harness.assert_reset();
     running = reset_seen;
     reset_seen = 1'b1;
     ready_cycle = NEVER;
@@ -1112,34 +1014,32 @@ module tb_sal_regs;
     // simulation resets them only at an edge of their reset, so the check
     // waits for a reset in operation.
     #(RESET_SKEW / 2);
-    if (running && (s_axis_tready !== 1'b0 || m_axis_tvalid !== 1'b0 || credit_ready !== 1'b0
-        || pready !== 1'b0 || credit_restart !== 1'b1)) begin
+    if (running && !harness.ports_idle()) begin
       error($sformatf(
             {
               "ports not quiet right after rst_n fell: s_axis_tready %b m_axis_tvalid %b ",
               "credit_ready %b pready %b credit_restart %b"
             },
-            s_axis_tready,
-            m_axis_tvalid,
-            credit_ready,
-            pready,
-            credit_restart
+            harness.s_axis_tready,
+            harness.m_axis_tvalid,
+            harness.credit_ready,
+            harness.apb.pready,
+            harness.credit_restart
             ));
     end
     if (apb_in_reset) begin
-      psel    = 1'b1;
-      penable = 1'b1;
-      pwrite  = 1'b1;
-      paddr   = REG_ENABLE;
-      pwdata  = '1;
-      pstrb   = '1;
+      harness.apb.psel    = 1'b1;
+      harness.apb.penable = 1'b1;
+      harness.apb.pwrite  = 1'b1;
+      harness.apb.paddr   = REG_ENABLE;
+      harness.apb.pwdata  = '1;
+      harness.apb.pstrb   = '1;
     end
-    repeat (RESET_CYCLES) @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    rst_n   <= 1'b1;
+    harness.release_reset(RESET_CYCLES);
+    harness.apb.psel    <= 1'b0;
+    harness.apb.penable <= 1'b0;
     ready_cycle = cycle_now() + 64'(RELEASE_CYCLES);
-    repeat (RELEASE_CYCLES) @(posedge clk);
+    repeat (RELEASE_CYCLES) @(posedge harness.clk);
   endtask
 
   // ==========================================================================
@@ -1207,7 +1107,7 @@ module tb_sal_regs;
     while (!source_idle(
         c
     ) || expected[c].size() != 0) begin
-      @(posedge clk);
+      @(posedge harness.clk);
       waits++;
       if (waits > DRAIN_LIMIT) begin
         error($sformatf(
@@ -1229,7 +1129,7 @@ module tb_sal_regs;
     while (!source_idle(
         c
     )) begin
-      @(posedge clk);
+      @(posedge harness.clk);
       waits++;
       if (waits > DRAIN_LIMIT * 4) begin
         $fatal(1, "FAIL: test %s seed %0d: source of channel %0d never finished", test_name, seed,
@@ -1939,7 +1839,7 @@ module tb_sal_regs;
     // Mid-traffic, with a read in its access phase
     waits = 0;
     while (received[0] < 150 || received[1] < 150) begin
-      @(posedge clk);
+      @(posedge harness.clk);
       waits++;
       if (waits > DRAIN_LIMIT) begin
         $fatal(1, "FAIL: test %s seed %0d: no traffic before reset (%0d and %0d symbols)",
@@ -1948,12 +1848,12 @@ module tb_sal_regs;
     end
     $display("NOTE reset at cycle %0d with %0d and %0d symbols out, %0d and %0d to come",
              cycle_now() + 1, received[0], received[1], expected[0].size(), expected[1].size());
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= symbols_reg(0);
-    @(posedge clk);
-    penable <= 1'b1;
+    harness.apb.psel    <= 1'b1;
+    harness.apb.penable <= 1'b0;
+    harness.apb.pwrite  <= 1'b0;
+    harness.apb.paddr   <= symbols_reg(0);
+    @(posedge harness.clk);
+    harness.apb.penable <= 1'b1;
     force_sample = 1'b1;
     force_sample_dest = chan_t'(5);
     force_sample_data = 32'h1234_5678;
@@ -2001,7 +1901,7 @@ module tb_sal_regs;
     feed(1, samples1, pace_for(8.0e6));
     waits = 0;
     while (received[0] == 0) begin
-      @(posedge clk);
+      @(posedge harness.clk);
       waits++;
       if (waits > DRAIN_LIMIT / 4) begin
         error("channel 0 never sent with the credit returned in the first accepting cycle");
@@ -2127,7 +2027,7 @@ module tb_sal_regs;
                       "channel 8 blocked");
     waits = 0;
     while (accepted[8] < 400) begin
-      @(posedge clk);
+      @(posedge harness.clk);
       waits++;
       if (waits > DRAIN_LIMIT) begin
         error("channel 8 samples stopped");
@@ -2280,44 +2180,44 @@ module tb_sal_regs;
   task automatic race_write(
       input logic [11:0] address, input logic [31:0] data, input int unsigned channel,
       input int offset, output longint unsigned write_cycle, output longint unsigned sample_cycle);
-    @(posedge clk);
+    @(posedge harness.clk);
     write_cycle = NEVER;
     for (int k = 0; k < 8; k++) begin
       if (k == 3) begin
-        psel    <= 1'b1;
-        penable <= 1'b0;
-        pwrite  <= 1'b1;
-        paddr   <= address;
-        pwdata  <= data;
-        pstrb   <= 4'hF;
+        harness.apb.psel    <= 1'b1;
+        harness.apb.penable <= 1'b0;
+        harness.apb.pwrite  <= 1'b1;
+        harness.apb.paddr   <= address;
+        harness.apb.pwdata  <= data;
+        harness.apb.pstrb   <= 4'hF;
       end
       if (k == 4) begin
-        penable <= 1'b1;
+        harness.apb.penable <= 1'b1;
       end
       if (k == 6) begin
-        psel    <= 1'b0;
-        penable <= 1'b0;
+        harness.apb.psel    <= 1'b0;
+        harness.apb.penable <= 1'b0;
       end
       if (k == 4 + offset) begin
         force_sample_dest = chan_t'(channel);
         force_sample_data = noise_sample();
         force_sample = 1'b1;
       end
-      @(negedge clk);
+      @(negedge harness.clk);
       if (k == 5) begin
         write_cycle = cycle_now();
-        if (pready !== 1'b1 || pslverr !== 1'b0) begin
+        if (harness.apb.pready !== 1'b1 || harness.apb.pslverr !== 1'b0) begin
           error($sformatf(
                 "race write to %s: pready %b pslverr %b in its completion cycle",
                 reg_name(
                     address
                 ),
-                pready,
-                pslverr
+                harness.apb.pready,
+                harness.apb.pslverr
                 ));
         end
       end
-      @(posedge clk);
+      @(posedge harness.clk);
     end
     sample_cycle = force_sample ? NEVER : force_sample_cycle;
     if (write_cycle == NEVER || sample_cycle != write_cycle + 64'(offset)) begin
@@ -2620,14 +2520,8 @@ module tb_sal_regs;
     next_m_ready = 1'b0;
     next_credit_valid = 1'b0;
     next_credit_dest = '0;
-    rst_n = 1'b1;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
+    harness.rst_n = 1'b1;
+    harness.apb.idle();
 
     trace_apb = $test$plusargs("trace_apb");
     if (!$value$plusargs("test=%s", test_name)) begin
@@ -2642,6 +2536,7 @@ module tb_sal_regs;
     if (!$value$plusargs("stim=%s", stim_dir)) begin
       stim_dir = "build/stim/smoke";
     end
+    harness.start($sformatf("test %s seed %0d", test_name, seed), max_cycles);
     test_state  = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'h1;
     sink_state  = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'h2;
     noise_state = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'h3;
