@@ -74,6 +74,18 @@ longint unsigned acq_lock_since[NUM_CHANNELS];
 longint unsigned acq_rises     [NUM_CHANNELS] [$];
 longint unsigned acq_falls     [NUM_CHANNELS] [$];
 
+`ifndef SAL_NETLIST
+// RTL retire records of the traced channels
+retire_t acq_retired[NUM_CHANNELS][$];
+
+always @(posedge harness.clk) begin
+  if (env_ready && harness.rst_n === 1'b1 && harness.dut.retire.valid === 1'b1
+      && board.trace_on[harness.dut.retire.channel]) begin
+    acq_retired[harness.dut.retire.channel].push_back(harness.dut.retire);
+  end
+end
+`endif
+
 function automatic bit acq_is_test();
   return test_name inside {"acquire", "acquire16", "false_lock", "false_acq", "mode_change", "paper", "ser",
                        "edge", "qam"};
@@ -1115,6 +1127,7 @@ task automatic test_paper();
   int handle;
   logic [PHASE_W-1:0] sum;
   longint unsigned breaks;
+  longint unsigned retire_differ;
   sal_model_pkg::sal_eng_result_t result;
 
   acq_start();
@@ -1129,9 +1142,20 @@ task automatic test_paper();
     end
     $fdisplay(handle, "# symbol flag_i flag_q eps theta lock");
     breaks = 0;
+    retire_differ = 0;
     sum = '0;
     foreach (board.trace[c][k]) begin
       result = board.trace[c][k];
+`ifndef SAL_NETLIST
+      if (k >= acq_retired[c].size() || acq_retired[c][k].flags != result.flags
+          || acq_retired[c][k].state != result.state) begin
+        if (retire_differ < 5) begin
+          acq_fail($sformatf(
+                   "channel %0d symbol %0d: RTL flags or state differ from the model", c, k));
+        end
+        retire_differ++;
+      end
+`endif
       if (result.init != INIT_NONE) begin
         sum = '0;
       end
@@ -1162,8 +1186,19 @@ task automatic test_paper();
                 result.theta_before, result.symbol.lock);
     end
     $fclose(handle);
-    $display("MEASURE ch%02d paper_symbols %0d running_sum_breaks %0d first_lock %0d", c,
-             board.trace[c].size(), breaks, acq_first_lock[c]);
+`ifndef SAL_NETLIST
+    if (acq_retired[c].size() != board.trace[c].size()) begin
+      acq_fail($sformatf(
+               "channel %0d: %0d symbols retired by the RTL, %0d by the model",
+               c,
+               acq_retired[c].size(),
+               board.trace[c].size()
+               ));
+    end
+`endif
+    $display(
+        "MEASURE ch%02d paper_symbols %0d running_sum_breaks %0d retire_differ %0d first_lock %0d",
+        c, board.trace[c].size(), breaks, retire_differ, acq_first_lock[c]);
   end
 endtask
 
