@@ -464,9 +464,12 @@ edge: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_edge8/done
 	done
 	@echo "edge: every symbol matches the model"
 
-# The documents' echo channel first, then the weakened echoes of acq_qam_mild
-qam: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_qam/done $(BUILD_DIR)/stim/acq_qam_mild/done
-	@for case in acq_qam acq_qam_mild; do \
+# The documents' echo channel first, then the weakened echoes of acq_qam_mild,
+# then the per-channel settings of acq_qam_set
+QAM_CASES = acq_qam acq_qam_mild acq_qam_set
+
+qam: $(BUILD_DIR)/top_smoke/status $(foreach case,$(QAM_CASES),$(BUILD_DIR)/stim/$(case)/done)
+	@for case in $(QAM_CASES); do \
 	  mkdir -p $(QAM_DIR)/$$case; \
 	  if ! { $(call top_run,+test=qam +seed=19 +stim=$(BUILD_DIR)/stim/$$case \
 	      +out=$(QAM_DIR)/$$case,$(QAM_DIR)/run_$$case.log); }; then \

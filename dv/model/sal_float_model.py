@@ -138,6 +138,31 @@ def read_constellation(path):
     return None
 
 
+def read_settings(path):
+    """Config fields of the CFG1, CFG2 and FRONT words in a stimulus header."""
+    words = {}
+    for line in pathlib.Path(path).read_text().split("\n"):
+        if line and not line.startswith("#"):
+            break
+        fields = line.split()
+        if len(fields) == 3 and fields[1] in ("cfg1", "cfg2", "front"):
+            words[fields[1]] = int(fields[2])
+    settings = {}
+    if "cfg1" in words:
+        word = words["cfg1"]
+        settings.update(mu_acq=word & 0x1F, mu_trk=(word >> 8) & 0x1F, leak=(word >> 16) & 0xF,
+                        ref_tap=(word >> 24) & 0x3F)
+    if "cfg2" in words:
+        word = words["cfg2"]
+        settings.update(loop_kp=word & 0xF, loop_ki=(word >> 8) & 0x1F,
+                        acq_kp=(word >> 16) & 0xF, acq_ki=(word >> 24) & 0x1F)
+    if "front" in words:
+        word = words["front"]
+        settings.update(agc_shift=word & 0x1F, tr_kp=(word >> 8) & 0x1F,
+                        tr_ki=(word >> 16) & 0x1F)
+    return settings
+
+
 def read_symbols(path):
     rows = [line.split() for line in pathlib.Path(path).read_text().split("\n")
             if line and not line.startswith("#")]
@@ -736,8 +761,8 @@ def main(argv=None):
     parser.add_argument("--stim", required=True, help="stimulus folder")
     parser.add_argument("--channel", type=int, default=0)
     parser.add_argument("--set", nargs="*", metavar="FIELD=VALUE",
-                        help="override a Config field, for example mu_acq=15 (qam follows the "
-                             "stimulus unless given)")
+                        help="override a Config field, for example mu_acq=15 (qam and the "
+                             "CFG1, CFG2 and FRONT fields follow the stimulus unless given)")
     parser.add_argument("--force", metavar="SYMBOL[:TAPS_DEG[:THETA_DEG]]",
                         help="turn the taps (72 degrees by default) at the start of a symbol")
     parser.add_argument("--force-after-lock", metavar="SYMBOLS[:TAPS_DEG[:THETA_DEG]]",
@@ -759,10 +784,13 @@ def main(argv=None):
     args = parser.parse_args(argv)
 
     overrides = parse_overrides(args.set)
+    symbols_path = pathlib.Path(args.stim) / f"ch{args.channel:02d}_symbols.txt"
     if "qam" not in overrides:
-        order = read_constellation(pathlib.Path(args.stim) / f"ch{args.channel:02d}_symbols.txt")
+        order = read_constellation(symbols_path)
         overrides["qam"] = QAM_CODE[order or 32]
-    cfg = Config(**overrides)
+    settings = read_settings(symbols_path)
+    settings.update(overrides)
+    cfg = Config(**settings)
     force = None
     if args.force:
         force = parse_force(args.force, False)

@@ -26,6 +26,10 @@ the symbols and raises the noise so that the input power does not change,
 and the symbols file ends at switch_symbol. A constellation order sends that
 constellation from then on, scaled to the same mean power, and the symbols
 file continues with its level indices.
+
+cfg1, cfg2 and front are the channel's CFG1, CFG2 and FRONT words, the reset
+values unless given. The testbench programs them and the floating-point model
+reads them from the header.
 """
 
 import argparse
@@ -47,6 +51,10 @@ DEFAULT_SPAN       = 16
 SAMPLE_MIN         = -32768
 SAMPLE_MAX         = 32767
 CHANNEL_COUNT      = 16
+CFG1_RESET         = 0x0700100F
+CFG2_RESET         = 0x07010A04
+FRONT_RESET        = 0x0010080E
+WORD_MAX           = 0xFFFFFFFF
 
 # Levels per axis, and the level magnitude from which a cross constellation
 # drops its corners (only where both |I| and |Q| reach it)
@@ -74,7 +82,11 @@ OPTIONAL_KEYS = {
     "matched_filter": True,
     "switch_symbol":  None,
     "switch_to":      None,
+    "cfg1":           CFG1_RESET,
+    "cfg2":           CFG2_RESET,
+    "front":          FRONT_RESET,
 }
+REGISTER_KEYS = ("cfg1", "cfg2", "front")
 
 
 # ============================================================================
@@ -316,6 +328,11 @@ def load_case(path):
             raise ValueError(f"channel {config['channel']} out of range")
         if config["num_symbols"] <= 0 or config["rms"] <= 0:
             raise ValueError(f"channel {config['channel']}: num_symbols and rms must be positive")
+        for key in REGISTER_KEYS:
+            word = config[key]
+            if isinstance(word, bool) or not isinstance(word, int) or not 0 <= word <= WORD_MAX:
+                raise ValueError(f"channel {config['channel']}: {key} must be a 32-bit "
+                                 f"unsigned integer")
         switch = config["switch_symbol"]
         if switch is not None:
             if config["noise_only"] or not 0 < switch < config["num_symbols"]:

@@ -140,10 +140,18 @@ package sal_tb_pkg;
     logic [31:0] part;
     logic [31:0] front;
 
+    // Settings from the stimulus header, reset words when it has none
+    logic [31:0] case_cfg1;
+    logic [31:0] case_cfg2;
+    logic [31:0] case_front;
+
     function new(input int unsigned new_channel);
       channel = new_channel;
       symbol_rate_hz = 0.0;
       constellation = 0;
+      case_cfg1 = CFG1_RESET;
+      case_cfg2 = CFG2_RESET;
+      case_front = FRONT_RESET;
     endfunction
 
     // Reads one chNN_samples.hex file, returns 0 when it does not exist
@@ -171,6 +179,15 @@ package sal_tb_pkg;
               symbol_rate_hz = value.atoreal();
             end else if (key == "constellation") begin
               constellation = value.atoi();
+            end else if (key == "cfg1" || key == "cfg2" || key == "front") begin
+              if ($sscanf(value, "%d", word) != 1) begin
+                $fatal(1, "FAIL: %s has an unparsed %s line", path, key);
+              end
+              case (key)
+                "cfg1":  case_cfg1 = word;
+                "cfg2":  case_cfg2 = word;
+                default: case_front = word;
+              endcase
             end
           end
         end else if ($sscanf(line, "%h", word) == 1) begin
@@ -208,10 +225,10 @@ package sal_tb_pkg;
       cfg0[18:16] = 3'(qam_code());
       cfg0[21:20] = 2'(LOOP_AUTO);
       cfg0[24] = 1'b1;
-      cfg1 = CFG1_RESET;
-      cfg2 = CFG2_RESET;
+      cfg1 = case_cfg1;
+      cfg2 = case_cfg2;
       part = {16'(PART_SIZE_RESET), 16'(PART_SIZE_RESET * channel)};
-      front = FRONT_RESET;
+      front = case_front;
     endfunction
 
     function chan_cfg_t chan_cfg();
