@@ -16,6 +16,23 @@ SBY            ?= sby
 
 SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
+# ============================================================================
+# Compiler cache
+# ============================================================================
+# Test builds compile through ccache when it is installed, with one cache in
+# the top build folder. The coverage and mutant builds below that folder use
+# the same cache, so a mutant build compiles only the files its change
+# touches. Without ccache every file is compiled and the binaries are the same.
+CCACHE := $(shell command -v ccache 2> /dev/null)
+ifeq ($(MAKELEVEL),0)
+export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
+endif
+
+# Verilator's precompiled headers are new in every build, so the cache
+# compares headers by content and ignores their times and defines. The locale
+# is ignored too, because the mutant script sets its own.
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime,locale
+
 # Expands a list of sources, passing .f file lists with -f
 file_args = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
@@ -500,10 +517,13 @@ top_quotas_full_ARGS := +test=quotas_full +seed=10 +stim=$(BUILD_DIR)/stim/mix16
 $(BUILD_DIR)/top_quotas_full/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
 	$(call top_traffic,top_quotas_full,quotas_full)
 
-# Random initial state in every test
-VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps \
+# Random initial state in every test. Verilator's output is compiled file by
+# file, without grouping, so that a mutant build misses the cache only on the
+# files its change touches. Code that runs once, such as constructors and
+# initial values, is compiled without optimization.
+VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall -j 4 --output-groups 0 --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 OBJCACHE=$(CCACHE)" \
   $(LINT_VLT)
 SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
@@ -511,7 +531,16 @@ SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 # every other test, and their failure is printed but does not fail the target.
 KNOWN_FAILING := top_false_acq top_mode_change
 
-test: $(foreach test,$(TESTS),$(BUILD_DIR)/$(test)/status)
+# The top-level builds take longest, so they are started first. Make starts
+# a target whose prerequisites were still running only after every other
+# ready target, so the other tests wait for the stimulus of the first ones.
+TESTS_FIRST = $(filter top_smoke top_mix16_asap7 regs_map,$(TESTS))
+STIM_FIRST  = $(if $(filter top_smoke,$(TESTS)),smoke) $(if $(filter top_mix16_asap7,$(TESTS)),mix16)
+
+$(foreach test,$(filter-out $(TESTS_FIRST),$(TESTS)),$(BUILD_DIR)/$(test)/status): \
+  | $(foreach case,$(STIM_FIRST),$(BUILD_DIR)/stim/$(case)/done)
+
+test: $(foreach test,$(TESTS_FIRST) $(filter-out $(TESTS_FIRST),$(TESTS)),$(BUILD_DIR)/$(test)/status)
 	@passed=0; failed=0; known=0; \
 	for test in $(TESTS); do \
 	  if [ "$$(cat $(BUILD_DIR)/$$test/status)" = PASS ]; then \
@@ -587,7 +616,12 @@ MUTANT_TABLE = dv/mutants/mutants.tsv
 
 MUTANT_JOBS ?= 4
 
-mutants:
+# The mutants start after their tests have run on the unchanged RTL, which
+# fills the compiler cache with every file that a mutant leaves as it was.
+MUTANT_TESTS = $(sort $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$7 != "tbd" && $$7 !~ /^waived/ { print $$7 }' \
+  $(MUTANT_TABLE) 2> /dev/null))
+
+mutants: $(foreach test,$(filter $(TESTS),$(MUTANT_TESTS)),$(BUILD_DIR)/$(test)/status)
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no $(MUTANT_TABLE)"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/mutants
 	@awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$7 != "tbd" && $$7 !~ /^waived/ { print $$1 }' $(MUTANT_TABLE) \

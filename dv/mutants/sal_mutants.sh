@@ -159,7 +159,7 @@ draw() {
 # on its own checks, assertions or cycle watchdog to kill a mutant, while a
 # build error or the wall-clock limit is not a kill.
 run() {
-  local id=$1 row unit line old new test work build files status
+  local id=$1 row unit line old new test work build entry status
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
   [[ -n $row ]] || { echo "no row $id in $TABLE" >&2; exit 2; }
   IFS=$'\t' read -r _ unit line _ old new test <<< "$row"
@@ -171,7 +171,13 @@ run() {
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl "$work/rtl"
-  find "$work/rtl" -name '*.f' -exec sed -i -E "s#^(-f )?rtl/#\1$work/rtl/#" {} +
+
+  # The rest of the tree is linked, so the mutant build sees the same relative
+  # paths as the main build and its unchanged C++ files hit the compiler cache.
+  for entry in *; do
+    case $entry in rtl | build | "${work%%/*}") continue ;; esac
+    ln -s "$PWD/$entry" "$work/$entry"
+  done
 
   if ! OLD="$old" NEW="$new" awk -v line="$line" '
       FNR == line {
@@ -189,18 +195,10 @@ run() {
   fi
   diff "$unit" "$work/$unit" > "$work/mutation.diff" || true
 
-  local -a make_args=(--no-print-directory test TESTS="$test" BUILD_DIR="$build"
-    RTL_F="$work/rtl/sal_demod.f" ASAP7_F="$work/rtl/common/asap7/asap7.f")
-  # Unit tests list their RTL files themselves, so they are moved too.
-  files=$(env -u MAKEFLAGS -u MFLAGS make -s --no-print-directory "${make_args[@]:2}" \
-    --eval 'mutant-files: ; @echo $($(TESTS)_FILES)' mutant-files \
-    | sed -E "s#(^| )rtl/#\1$work/rtl/#g")
-  [[ -z $files ]] || make_args+=("${test}_FILES=$files")
-
   echo "[mutant] $id: $unit:$line against $test in $work" >&2
   status=0
-  env -u MAKEFLAGS -u MFLAGS timeout "$TIME_LIMIT" make "${make_args[@]}" \
-    > "$work/make.log" 2>&1 || status=$?
+  env -u MAKEFLAGS -u MFLAGS timeout "$TIME_LIMIT" make -C "$work" --no-print-directory \
+    test TESTS="$test" BUILD_DIR=build > "$work/make.log" 2>&1 || status=$?
   if ((status == 124)); then
     echo timeout
   elif [[ $(cat "$build/$test/status" 2> /dev/null) == PASS ]]; then
