@@ -643,37 +643,41 @@ synth:
 # ============================================================================
 # Netlist simulation
 # ============================================================================
-# Both targets run the netlist that synth leaves in NETLIST. netlist-x starts
-# it from X in Icarus Verilog on the ASAP7 cell models and checks that the
-# control outputs are known after reset. netlist-test runs top_smoke on it in
-# Verilator, with the cells rebuilt by Yosys from their Liberty functions and
-# the testbench built with SAL_NETLIST, which leaves out its monitors of
-# internal nets. Verilator inlines the cell instances of the flat netlist in a
-# time that grows faster than their number, so on the full design the
-# netlist-test build runs for more than an hour.
+# netlist-x and netlist-test run the netlist that synth leaves in NETLIST in
+# Icarus Verilog, on the ASAP7 cell models. netlist-x starts it from X and
+# checks that the control outputs are known after reset. netlist-test replays the samples of
+# the netlist case on two channels and compares every m_axis beat with the
+# symbols of the Python model (sal_model_ref.py), channel by channel.
+# netlist-rtl runs the same testbench and vectors on the RTL in Verilator, so
+# a netlist failure can be told from a vector or testbench fault.
+# Verilator is not used on the netlist because it inlines the cell instances
+# of the flat netlist in a time that grows faster than their number.
 NETLIST     ?= $(BUILD_DIR)/syn/results/asap7/sal_demod/base/1_2_yosys.v
 NETLIST_DIR  = $(BUILD_DIR)/netlist
+NETLIST_VEC  = $(NETLIST_DIR)/vectors
 IVERILOG    ?= iverilog
 VVP         ?= vvp
 
 ASAP7_PLATFORM = $(FLOW_HOME)/platforms/asap7
 ASAP7_CELLS    = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
-ASAP7_LIBERTY  = $(filter-out %_FAKE.lib,$(wildcard $(ASAP7_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
 ASAP7_MODELS   = $(shell sed -n 's:^\(rtl/.*\.sv\)$$:\1:p' $(ASAP7_F))
 
-NETLIST_VERILATOR_FLAGS = --binary --timing --assert -Wall -j 2 --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
-  $(LINT_VLT) dv/netlist/sal_netlist.vlt
+# Passes on exit status zero with PASS as the last line of the log $(1),
+# simulator notes aside
+netlist_verdict = grep -E '^(ERROR|MEASURE|FAIL)' $(1); \
+  if [ $$status -eq 0 ] && [ "$$(grep -v -e ': \$$finish called' -e '^- ' $(1) | tail -n 1)" = PASS ]; then \
+    echo "[netlist] $(2): PASS"; \
+  else \
+    echo "[netlist] $(2): FAIL"; exit 1; \
+  fi
 
-.PHONY: netlist-x netlist-test netlist-check
+.PHONY: netlist-x netlist-test netlist-rtl netlist-check
 
 netlist-check:
 	@test -f $(NETLIST) || { echo "netlist: no netlist at $(NETLIST), run make synth"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "netlist: FLOW_HOME is not set"; exit 1; }
 	@test -f $(ASAP7_PLATFORM)/verilog/stdcell/empty.v || { echo "netlist: no ASAP7 cell models"; exit 1; }
-	@test $(words $(ASAP7_LIBERTY)) -eq 5 || { echo "netlist: ASAP7 Liberty files not found"; exit 1; }
 	@mkdir -p $(NETLIST_DIR)
 	@ln -sf $(abspath $(NETLIST)) $(NETLIST_DIR)/sal_demod_netlist.v
 
@@ -685,34 +689,35 @@ netlist-x: netlist-check
 	  > $(NETLIST_DIR)/x/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/x/build.log; exit 1; }
 	@echo "[netlist] x: run"
 	@$(VVP) -n $(NETLIST_DIR)/x/sim > $(NETLIST_DIR)/x/run.log 2>&1; status=$$?; \
-	grep -E '^(ERROR|MEASURE|FAIL)' $(NETLIST_DIR)/x/run.log; \
-	if [ $$status -eq 0 ] && [ "$$(grep -v ': \$$finish called' $(NETLIST_DIR)/x/run.log | tail -n 1)" = PASS ]; then \
-	  echo "[netlist] x: PASS"; \
-	else \
-	  echo "[netlist] x: FAIL"; exit 1; \
-	fi
+	$(call netlist_verdict,$(NETLIST_DIR)/x/run.log,x)
 
-$(NETLIST_DIR)/asap7_cells.v: $(ASAP7_LIBERTY)
+$(NETLIST_VEC)/done: $(BUILD_DIR)/stim/netlist/done dv/netlist/sal_netlist_vectors.py \
+  dv/model/sal_model_ref.py
 	@mkdir -p $(@D)
-	$(YOSYS) -q -l $(NETLIST_DIR)/asap7_cells.log \
-	  -p '$(foreach lib,$(ASAP7_LIBERTY),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@'
+	python3 dv/netlist/sal_netlist_vectors.py --stim $(BUILD_DIR)/stim/netlist --out $(@D) \
+	  > $(@D)/generate.log
+	@touch $@
 
-netlist-test: netlist-check $(NETLIST_DIR)/asap7_cells.v $(BUILD_DIR)/stim/smoke/done
+netlist-test: netlist-check $(NETLIST_VEC)/done
 	@mkdir -p $(NETLIST_DIR)/smoke
 	@echo "[netlist] smoke: build"
-	@$(VERILATOR) $(NETLIST_VERILATOR_FLAGS) --Mdir $(NETLIST_DIR)/smoke/obj -o sim \
-	  --top-module tb_sal_demod -DSAL_NETLIST +incdir+dv/model +incdir+dv/top \
-	  rtl/sal_pkg.sv $(NETLIST_DIR)/asap7_cells.v $(NETLIST_DIR)/sal_demod_netlist.v $(ASAP7_MODELS) \
-	  dv/model/sal_model.vlt dv/model/sal_model_pkg.sv dv/top/sal_tb_pkg.sv dv/top/sal_scenario_pkg.sv \
-	  dv/top/tb_sal_demod.sv \
-	  > $(NETLIST_DIR)/smoke/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/smoke/build.log; exit 1; }
+	@$(IVERILOG) -g2012 -o $(NETLIST_DIR)/smoke/sim -s tb_sal_netlist_smoke \
+	  dv/netlist/tb_sal_netlist_smoke.sv $(NETLIST_DIR)/sal_demod_netlist.v $(ASAP7_MODELS) \
+	  $(ASAP7_CELLS) > $(NETLIST_DIR)/smoke/build.log 2>&1 \
+	  || { tail -n 20 $(NETLIST_DIR)/smoke/build.log; exit 1; }
 	@echo "[netlist] smoke: run"
-	@if $(NETLIST_DIR)/smoke/obj/sim $(SIM_FLAGS) $(top_smoke_ARGS) > $(NETLIST_DIR)/smoke/run.log 2>&1 \
-	    && [ "$$(grep -v '^- ' $(NETLIST_DIR)/smoke/run.log | tail -n 1)" = PASS ]; then \
-	  echo "[netlist] smoke: PASS"; \
-	else \
-	  tail -n 20 $(NETLIST_DIR)/smoke/run.log; echo "[netlist] smoke: FAIL"; exit 1; \
-	fi
+	@$(VVP) -n $(NETLIST_DIR)/smoke/sim +vectors=$(NETLIST_VEC) > $(NETLIST_DIR)/smoke/run.log 2>&1; \
+	status=$$?; $(call netlist_verdict,$(NETLIST_DIR)/smoke/run.log,smoke)
+
+netlist-rtl: $(NETLIST_VEC)/done
+	@mkdir -p $(NETLIST_DIR)/rtl
+	@echo "[netlist] rtl: build"
+	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(NETLIST_DIR)/rtl/obj -o sim \
+	  --top-module tb_sal_netlist_smoke $(call file_args,$(RTL_F)) dv/netlist/tb_sal_netlist_smoke.sv \
+	  > $(NETLIST_DIR)/rtl/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/rtl/build.log; exit 1; }
+	@echo "[netlist] rtl: run"
+	@$(NETLIST_DIR)/rtl/obj/sim $(SIM_FLAGS) +vectors=$(NETLIST_VEC) > $(NETLIST_DIR)/rtl/run.log 2>&1; \
+	status=$$?; $(call netlist_verdict,$(NETLIST_DIR)/rtl/run.log,rtl)
 
 # ============================================================================
 # Layout

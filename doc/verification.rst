@@ -258,3 +258,42 @@ check every symbol against the model.
 The flag comparison of paper mode against the floating-point model, the
 capture-edge runs at 8 Msym/s and the acquisition of 16-, 64-, 128- and 256-QAM
 at the top level are not written. Their float-model figures are in the README.
+
+5 Netlist Simulation
+====================
+
+The netlist left by ``make synth`` is simulated in Icarus Verilog on the ASAP7
+cell models and the register-file macro models. Verilator is not used on it,
+because it inlines the cell instances of the flat netlist in a time that grows
+faster than their number, and its build does not finish in the time and memory
+of the project machine. The targets are listed below.
+
+.. list-table:: Netlist runs
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``make netlist-x``
+     - the netlist started from X leaves reset with every control output
+       known, and ``ID`` reads its reset value
+   * - ``make netlist-test``
+     - the two channels of the case ``netlist`` (64-QAM and 16-QAM at
+       8 Msym/s with a 20 kHz carrier offset) programmed over APB as
+       ``top_smoke`` programs its channels, every ``m_axis`` beat compared
+       with the model, and the symbol count, ``CNT_OVERFLOW``,
+       ``CNT_DISCARD``, ``CNT_DROP`` and ``irq`` checked at the end
+   * - ``make netlist-rtl``
+     - the testbench and vectors of ``make netlist-test`` on the RTL in
+       Verilator
+
+The expected symbols of ``make netlist-test`` come from ``sal_model_ref.py``,
+run over each channel from its raw samples, front end included, with the
+register words that the testbench writes. They are generated into ``build/``
+by ``dv/netlist/sal_netlist_vectors.py`` together with the sample stream.
+The case holds 120 symbols per channel (about 5,600 cycles), because Icarus
+Verilog runs the netlist at a few cycles per second. Samples are fed in
+round-robin order, one beat every 11 cycles, which is just under two samples
+per symbol period of each channel. The sink takes every beat and returns its
+credit at once, so no symbol is dropped. The interleaving of
+channels on ``m_axis`` depends on scheduling, and only the order within each
+channel is compared.
