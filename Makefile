@@ -155,6 +155,14 @@ sal_engine_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
 sal_engine_FLAGS := +incdir+dv/model
 sal_engine_ARGS  := +seed=1
 
+# A six-tap engine, as laid out, against the full engine with the other taps
+# held at zero
+TESTS += sal_eq_reduced
+sal_eq_reduced_TOP   := tb_sal_eq_reduced
+sal_eq_reduced_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/sal_eq_filter_lane.sv \
+  rtl/sal_eq_update_lane.sv rtl/sal_equalizer.sv dv/unit/engine/tb_sal_eq_reduced.sv
+sal_eq_reduced_ARGS  := +seed=1
+
 # The model against its Python twin on random vectors
 TESTS += model_check
 $(BUILD_DIR)/model_check/status: FORCE

@@ -81,6 +81,11 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - the equalizer engine with the carrier against the model, all five
        constellations, both-flags-clear symbols, saturation, phase wrap and
        every loop mode
+   * - ``sal_eq_reduced``
+     - the six-tap equalizer engine of the layout flow against the full
+       engine with the other 42 taps and delay samples held at zero, filter
+       responses and the write-backs of the six taps compared every cycle,
+       with tap saturation
    * - ``sal_scheduler``
      - eligibility, rate credits, round robin, in-flight exclusion, the
        eligible-to-issue wait and the backlogged turnaround
