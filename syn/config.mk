@@ -110,7 +110,10 @@ endif
 
 export MACRO_PLACE_HALO = 2 2
 
-# The ingress places its sample RAM macros by hand.
+# The ingress places its sample RAM macros by hand. Its hold repair keeps a
+# 20 ps margin, because without one a path missed hold by 2.1 ps at the BC
+# corner after routing.
 ifeq ($(SAL_UNIT),sal_ingress)
 export MACRO_PLACEMENT_TCL = $(SAL_ROOT)/syn/sal_ingress_macros.tcl
+export HOLD_SLACK_MARGIN   = 20
 endif
