@@ -11,10 +11,14 @@ Salerno-DEMOD Design Review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 and a second set of cases was worked through the plan later. The revision of
-the automatic loop mode was reviewed in the same way (findings 19 and 20), and
-a read of the landed RTL found findings 21 and 22. Each row below is a fault
+the automatic loop mode was reviewed in the same way (findings 19 and 20), a
+read of the landed RTL found findings 21 and 22, and a review of the
+rotated-grid statistic found findings 23 to 26. The reviewers of that change
+worked their cases on the specification and on a floating-point check of
+their own with a perfectly equalized signal. Each row below is a fault
 that the reviewers showed with a failing case, the fix now in the design and
-the test or run that covers it.
+the test or run that covers it. A finding without a fix is a known issue of
+the README.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -201,3 +205,39 @@ the test or run that covers it.
      - medium
      - The mask is gone with the whole-word writes.
      - ``make synth``
+   * - 23
+     - In ``ACQ`` a 72-degree state that carries the gain-one loop's standing
+       lag is never declared: 32-QAM at 30 to 40 dB and 100 to 130 kHz leaves
+       9.36 degrees at the best trial angle (trial power 0.53 grid units
+       squared, above ``LOCK_PWR``), and the eps-variance unlock rule accepts
+       it.
+     - medium
+     - None yet. Turning the trial points back by the last window's mean
+       ``eps`` in gain-one form is proposed.
+     - none (known issue)
+   * - 24
+     - Noise on a 128- or 256-QAM channel in ``ACQ`` or ``AUTO_GAIN1`` gives
+       a 64-symbol eps variance of about 8,700 and 5,050, below ``LOCK_VAR``,
+       so the channel locks, and ``var_sum`` of 20,000 to 35,000 never
+       reaches ``UNLOCK_VAR``. No rule declares it.
+     - high
+     - None yet. Scaling the eps-variance thresholds by constellation, as
+       ``PWR_SHIFT`` scales the power, is proposed.
+     - none (known issue)
+   * - 25
+     - With ``auto_reacq`` clear, a declaration in ``AUTO_GAIN1`` leaves
+       ``tracking`` set, and the next lock seeds the integrator with the mean
+       ``eps`` of a tracking window (about zero), discarding a frequency
+       estimate of 9.36 degrees per symbol at 130 kHz, which the tracking
+       gains cannot pull back.
+     - medium
+     - None yet. Seeding only at the gear shift, or clearing ``tracking`` at
+       every declaration, is proposed.
+     - none (known issue)
+   * - 26
+     - A 72-degree state entered before the equalizer converges, or during the
+       hold, is left to the plateau rule, whose first declaration comes at
+       symbol 5,888, so the 2,000-symbol limit is not met.
+     - medium
+     - Same miss as finding 19.
+     - ``top_false_acq`` (fails)
