@@ -64,12 +64,17 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 Verible, and Python 3 with NumPy and SciPy.
 
 ```
-make -j4 lint test elab coverage formal mutants
+make -j6 lint coverage test elab formal mutants
 ```
 
-This is the command that continuous integration runs through `.ci/run`. A
-clean clone ran it in 59 minutes on this machine while other builds shared its
-eight cores. A test
+This is the command that continuous integration runs through `.ci/run`,
+which installs ccache, NumPy and SciPy where they are missing. A clean clone
+with an empty HOME ran it in 26 minutes (1,532 s) on this machine while a layout
+and a synthesis shared its eight cores. The test builds compile through
+ccache with the cache in the build folder, so the coverage and mutant builds
+of one run compile only the files that their own flags or change make new,
+and the mutants start after their tests have passed on the unchanged RTL.
+Without ccache every file is compiled and the results are the same. A test
 listed in `KNOWN_FAILING` of the Makefile runs and prints its failure, which
 does not fail the target, and each such test is a known issue below.
 
@@ -98,6 +103,7 @@ Each figure below was measured by the make target named with it.
 | Constrained-random scenarios, every symbol checked | six seeds | six of six | `make test` (`top_random_1` to `_6`) |
 | Per-channel turnaround, backlogged 8 Msym/s channel | at most 36 cycles | 33 cycles | `make test` (`sal_scheduler`, `top_smoke`) |
 | Eligible-to-slot-start wait, sixteen channels eligible at once | at most 64 cycles | 51 cycles | `make test` (`sal_scheduler`) |
+| Six-tap equalizer of the layout flow against the full engine with the other taps held at zero | every response and write-back | 40,000 responses and 120,000 write-backs | `make test` (`sal_eq_reduced`) |
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
 | Eligible-to-issue wait, overtake bound and context ownership, four channels | proved | proved without a depth bound (PDR) for the wait and the overtake bound, k-induction at depth 8 for ownership | `make formal` |
@@ -111,18 +117,18 @@ Each figure below was measured by the make target named with it.
 | 72-degree taps state at symbol 1,000 of acquisition | declared or back on the grid within 2,000 symbols | neither; the six channels lock on the grid at 3,327 to 5,887 symbols | `make test` (`top_false_acq`, known failure) |
 | Committed change of loop mode or constellation on a locked channel, every mode pair | exactly one reacquire, no declaration before relock | every pair | `make test` (`top_mode_change`) |
 | Paper mode: phase accumulator equal to the running sum of detector outputs | every symbol | 20,000 of 20,000 | `make test` (`top_paper`) |
-| Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | PAPER_FIGURE | `make paper` |
+| Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | 37,437 of 37,437; 515 boundary components, 21 of them differ; RTL flags and state equal to the model's on 20,000 of 20,000 symbols (`top_paper`) | `make paper` |
 | Capture edge at 8 Msym/s, +-215 and +-230 kHz, with and without echoes (eight channels) | outcome stated per side | AUTO locks six of eight (not -215 kHz with echoes, not -215 kHz on noise alone); ACQ holds lock on none | `make edge` |
 | 16-QAM at +-100 kHz, 64-, 128- and 256-QAM at +-100 kHz, documents' channel | each acquires | 16-QAM locks at 2,623 and 3,647 symbols; 64- to 256-QAM do not lock in 8,000 symbols | `make qam` (`acq_qam`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +-20 kHz with echoes at 0.1 locks at 2,175 and 2,943 symbols, at +100 kHz without echo at 511; 128-QAM at +-20 kHz without echo at 4,863 and 6,591 (one loss, relocked); 256-QAM at 0 kHz without echo does not lock; 16-QAM reference at 2,111 | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | one of eight locks (128-QAM at 0 kHz with echoes at 0.1, symbol 5,759); the floating-point model locks all eight | `make qam` (`acq_qam_set`) |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 98.6% of lines, 98.8% of branches, twelve of twelve points | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.0% of lines, 98.9% of branches, twelve of twelve points | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +879.1 ps, no failing endpoint, before the rotated-grid statistic | `make synth` |
 | Standard cells and area of the full-size block | | 461,070 cells, 67,473.7 um2, 23 macros, before the rotated-grid statistic | `make synth` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, from the first reset cycle | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels | every symbol | 240 of 240, 5,631 cycles in 27 minutes | `make netlist-test` |
-| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; both with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress` |
+| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; all three with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress` |
 
 ## Known Issues
 
@@ -183,13 +189,24 @@ Each figure below was measured by the make target named with it.
   statistic was added to the carrier (about 17,800 cells more in the carrier
   alone, 86,098 against 68,339, from the flow's synthesis of that unit) and
   have not been repeated since.
-LAYOUT_ITEM
+- Three of the eight units are laid out at full size: the scheduler, the
+  egress and the ingress. The ingress needed two attempts: with the flow's
+  macro placer its clock buffers found no legal site between the macros, so
+  its macros are placed by hand (`syn/sal_ingress_macros.tcl`), and its first
+  routed result missed hold by 2.1 ps at the BC corner, so its hold repair
+  keeps a 20 ps margin. The context (34,695 cells) fits this machine at full
+  size and has not been run, because a layout takes one to two hours here and
+  one runs at a time. The equalizer has a reduced size for layout (six taps
+  in three rows of two lanes, 28,439 cells, `SAL_PARAMS_sal_equalizer`), which
+  has not been laid out. The front end (66,739), control (54,968) and carrier
+  (86,098 with the rotated-grid statistic) are over the machine's limit of
+  about 60,000 cells and have no reduced size defined. Cell counts are from
+  the flow's synthesis of each unit.
 - The netlist passes one short test (`make netlist-test`, 120 symbols on each
   of two channels), because Icarus Verilog runs it at about four cycles per
   second. In an earlier run of that test, never repeated, one output beat was
   reported with unknown bits although its printed value was the model's, and
   the testbench then lost its place in that channel. It is not explained.
-CI_ITEM
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
 - The testbench keeps `SAL_NETLIST` guards around its monitors of internal
