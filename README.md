@@ -190,7 +190,7 @@ Each figure below was measured by the make target named with it.
   alone, 86,098 against 68,339, from the flow's synthesis of that unit) and
   have not been repeated since.
 - Three of the eight units are laid out at full size: the scheduler, the
-  egress and the ingress. The ingress needed two attempts: with the flow's
+  egress and the ingress. The ingress passed on its third run: with the flow's
   macro placer its clock buffers found no legal site between the macros, so
   its macros are placed by hand (`syn/sal_ingress_macros.tcl`), and its first
   routed result missed hold by 2.1 ps at the BC corner, so its hold repair
