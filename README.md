@@ -127,7 +127,7 @@ Each figure below was measured by the make target named with it.
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +879.1 ps, no failing endpoint, before the rotated-grid statistic | `make synth` |
 | Standard cells and area of the full-size block | | 461,070 cells, 67,473.7 um2, 23 macros, before the rotated-grid statistic | `make synth` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, from the first reset cycle | `make netlist-x` |
-| Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels | every symbol | 240 of 240, 5,631 cycles in 27 minutes | `make netlist-test` |
+| Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels | every symbol | 240 of 240, 5,631 cycles in 27 minutes, on the netlist from before the rotated-grid statistic | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; all three with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress` |
 
 ## Known Issues
