@@ -124,8 +124,8 @@ Each figure below was measured by the make target named with it.
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | one of eight locks (128-QAM at 0 kHz with echoes at 0.1, symbol 5,759); the floating-point model locks all eight | `make qam` (`acq_qam_set`) |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.0% of lines, 98.9% of branches, twelve of twelve points | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
-| Worst setup slack, slow corner, data pins, before placement | no negative slack | +879.1 ps, no failing endpoint, before the rotated-grid statistic | `make synth` |
-| Standard cells and area of the full-size block | | 461,070 cells, 67,473.7 um2, 23 macros, before the rotated-grid statistic | `make synth` |
+| Worst setup slack, slow corner, data pins, before placement | no negative slack | +909.7 ps, no failing endpoint | `make synth` |
+| Standard cells and area of the full-size block | | 483,585 cells, 70,471.8 um2, 23 macros | `make synth` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, from the first reset cycle | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels | every symbol | 240 of 240, 5,631 cycles in 27 minutes, on the netlist from before the rotated-grid statistic | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; all three with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress` |
@@ -185,10 +185,10 @@ Each figure below was measured by the make target named with it.
   specification does not yet state the outcome on each side.
 - SER 1e-3 falls at about 16.1 dB Eb/N0 on both the RTL and the
   floating-point model, against the documents' 15 dB.
-- `make synth` and the netlist runs were measured before the rotated-grid
-  statistic was added to the carrier (about 17,800 cells more in the carrier
-  alone, 86,098 against 68,339, from the flow's synthesis of that unit) and
-  have not been repeated since.
+- The netlist runs (`make netlist-x`, `make netlist-test`) were measured on
+  the netlist of the design before the rotated-grid statistic was added to
+  the carrier (461,070 cells against 483,585 now) and have not been repeated
+  on the present netlist.
 - Three of the eight units are laid out at full size: the scheduler, the
   egress and the ingress. The ingress passed on its third run: with the flow's
   macro placer its clock buffers found no legal site between the macros, so
