@@ -175,8 +175,10 @@ Each figure below was measured by the make target named with it.
 - The AGC update shifts its error right without rounding, so the output power
   settles below the AGC target by up to 2^(agc_shift - 1) at the error's
   scale, about 20% at `agc_shift` 17. The floating-point model has no such
-  bias, which is why the 128- and 256-QAM settings that acquire on it acquire
-  one channel of eight in RTL (`make qam`, `acq_qam_set`). The RTL and the
+  bias. This is the likely reason why the 128- and 256-QAM settings that
+  acquire on the floating-point model acquire one channel of eight in RTL
+  (`make qam`, `acq_qam_set`): the floating-point model with the bias added
+  shows the same pattern, which was not checked further. The RTL and the
   bit-exact model agree on every symbol.
 - At the capture edge of 8 Msym/s (pi/18 times the rate, 222.2 kHz) AUTO
   locks six of the eight runs in RTL and six on the floating-point model, but
