@@ -117,3 +117,10 @@ ifeq ($(SAL_UNIT),sal_ingress)
 export MACRO_PLACEMENT_TCL = $(SAL_ROOT)/syn/sal_ingress_macros.tcl
 export HOLD_SLACK_MARGIN   = 20
 endif
+
+# The context places its fifteen context RAM macros by hand for the same
+# reason, and keeps the ingress's hold margin.
+ifeq ($(SAL_UNIT),sal_context)
+export MACRO_PLACEMENT_TCL = $(SAL_ROOT)/syn/sal_context_macros.tcl
+export HOLD_SLACK_MARGIN   = 20
+endif
