@@ -11,6 +11,7 @@ rtl/sal_scheduler.sv
 rtl/sal_context.sv
 rtl/sal_eq_filter_lane.sv
 rtl/sal_eq_update_lane.sv
+rtl/sal_error_power.sv
 rtl/sal_stop_and_go.sv
 rtl/sal_equalizer.sv
 rtl/sal_phasor.sv

@@ -31,21 +31,15 @@ module sal_stop_and_go
   localparam int unsigned ROTATE_SHIFT = $clog2(PHASOR_ONE);
   localparam int unsigned ROTATED_W = SUM_W - ROTATE_SHIFT;
   localparam int unsigned ERROR_FULL_W = ROTATED_W + 1;
-  localparam int unsigned SQUARE_W = 2 * ERR_W;
 
   localparam logic signed [SUM_W-1:0] ROUND_BIAS = SUM_W'(1) <<< (ROTATE_SHIFT - 1);
   localparam logic signed [ERR_W-1:0] ERROR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERROR_MIN = {1'b1, {(ERR_W - 1) {1'b0}}};
-  localparam logic [POWER_W-1:0] POWER_MAX = '1;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ROTATED_W-1:0] rotated_t;
   typedef logic signed [ERROR_FULL_W-1:0] error_full_t;
-
-  if (POWER_W >= SQUARE_W) begin : g_width_check
-    $error("sal_stop_and_go: POWER_W %0d must be below %0d", POWER_W, SQUARE_W);
-  end
 
   function automatic rotated_t round_rotated(input sum_t value);
     return ROTATED_W'((value + ROUND_BIAS) >>> ROTATE_SHIFT);
@@ -151,25 +145,13 @@ module sal_stop_and_go
   // ==========================================================================
   // Cycles 3 to 5: decision error power
   // ==========================================================================
-  // Each square is at most 2^30, so the sum fits the square width
-  logic [SQUARE_W-1:0] square_i_q;
-  logic [SQUARE_W-1:0] square_q_q;
-  logic [SQUARE_W-1:0] power_sum_q;
-  logic [SQUARE_W-1:0] power_shifted;
-
-  always_ff @(posedge clk) begin
-    square_i_q <= SQUARE_W'(error_q.i * error_q.i);
-    square_q_q <= SQUARE_W'(error_q.q * error_q.q);
-  end
-
-  always_ff @(posedge clk) begin
-    power_sum_q <= square_i_q + square_q_q;
-  end
-
-  assign power_shifted = power_sum_q >> power_shift;
-
-  always_ff @(posedge clk) begin
-    error_power <= (|power_shifted[SQUARE_W-1:POWER_W]) ? POWER_MAX : power_shifted[POWER_W-1:0];
-  end
+  sal_error_power #(
+      .POWER_W(POWER_W)
+  ) u_error_power (
+      .clk        (clk),
+      .error      (error_q),
+      .power_shift(power_shift),
+      .error_power(error_power)
+  );
 
 endmodule

@@ -32,22 +32,16 @@ module sal_trial_slicer
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned ROTATE_SHIFT = TRIAL_W - 1;
   localparam int unsigned ERROR_FULL_W = Z_W + 1;
-  localparam int unsigned SQUARE_W = 2 * ERR_W;
 
   localparam logic signed [SUM_W-1:0] ROUND_BIAS = SUM_W'(1) <<< (ROTATE_SHIFT - 1);
   localparam logic signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
   localparam logic signed [Z_W-1:0] Z_MIN = {1'b1, {(Z_W - 1) {1'b0}}};
   localparam logic signed [ERR_W-1:0] ERROR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERROR_MIN = {1'b1, {(ERR_W - 1) {1'b0}}};
-  localparam logic [POWER_W-1:0] POWER_MAX = '1;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ERROR_FULL_W-1:0] error_full_t;
-
-  if (POWER_W >= SQUARE_W) begin : g_width_check
-    $error("sal_trial_slicer: POWER_W %0d must be below %0d", POWER_W, SQUARE_W);
-  end
 
   function automatic logic signed [Z_W-1:0] round_rotated(input sum_t sum);
     sum_t rounded;
@@ -113,12 +107,7 @@ module sal_trial_slicer
     cplx_t       [SLICER_LATENCY:1] point_hold_q;
     error_full_t                    error_i;
     error_full_t                    error_q;
-    logic signed [       ERR_W-1:0] trial_error_i_q;
-    logic signed [       ERR_W-1:0] trial_error_q_q;
-    logic        [    SQUARE_W-1:0] square_i_q;
-    logic        [    SQUARE_W-1:0] square_q_q;
-    logic        [    SQUARE_W-1:0] power_sum_q;
-    logic        [    SQUARE_W-1:0] power_shifted;
+    cplx_t                          trial_error_q;
 
     sal_slicer u_slicer (
         .clk     (clk),
@@ -141,25 +130,18 @@ module sal_trial_slicer
     assign error_q = ERROR_FULL_W'(point_hold_q[SLICER_LATENCY].q) - ERROR_FULL_W'(decision.q);
 
     always_ff @(posedge clk) begin
-      trial_error_i_q <= saturate_error(error_i);
-      trial_error_q_q <= saturate_error(error_q);
+      trial_error_q.i <= saturate_error(error_i);
+      trial_error_q.q <= saturate_error(error_q);
     end
 
-    // Each square is at most 2^30, so the sum fits the square width
-    always_ff @(posedge clk) begin
-      square_i_q <= SQUARE_W'(trial_error_i_q * trial_error_i_q);
-      square_q_q <= SQUARE_W'(trial_error_q_q * trial_error_q_q);
-    end
-
-    always_ff @(posedge clk) begin
-      power_sum_q <= square_i_q + square_q_q;
-    end
-
-    assign power_shifted = power_sum_q >> power_shift;
-
-    always_ff @(posedge clk) begin
-      power[trial] <= (|power_shifted[SQUARE_W-1:POWER_W]) ? POWER_MAX : power_shifted[POWER_W-1:0];
-    end
+    sal_error_power #(
+        .POWER_W(POWER_W)
+    ) u_error_power (
+        .clk        (clk),
+        .error      (trial_error_q),
+        .power_shift(power_shift),
+        .error_power(power[trial])
+    );
 
     // Only the decision of the trial slicer is used
     logic unused_slicer;
