@@ -142,7 +142,7 @@ sal_frontend_TOP   := tb_sal_frontend
 sal_frontend_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
   rtl/sal_t2_fifo.sv rtl/sal_fe_pass.sv rtl/sal_frontend.sv \
   dv/model/sal_model_pkg.sv dv/unit/frontend/tb_sal_frontend.sv
-sal_frontend_FLAGS := +incdir+dv/model
+sal_frontend_FLAGS := +incdir+dv/model +incdir+dv/unit/common
 sal_frontend_ARGS  := +seed=1
 
 TESTS += sal_engine
@@ -152,7 +152,7 @@ sal_engine_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
   rtl/sal_phasor.sv rtl/sal_slicer.sv rtl/sal_trial_slicer.sv rtl/sal_detector.sv rtl/sal_stop_and_go.sv \
   rtl/sal_phase_loop.sv rtl/sal_lock_detector.sv rtl/sal_carrier.sv \
   dv/model/sal_model_pkg.sv dv/unit/engine/tb_sal_engine.sv
-sal_engine_FLAGS := +incdir+dv/model
+sal_engine_FLAGS := +incdir+dv/model +incdir+dv/unit/common
 sal_engine_ARGS  := +seed=1
 
 # A six-tap engine, as laid out, against the full engine with the other taps
@@ -161,6 +161,7 @@ TESTS += sal_eq_reduced
 sal_eq_reduced_TOP   := tb_sal_eq_reduced
 sal_eq_reduced_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/sal_eq_filter_lane.sv \
   rtl/sal_eq_update_lane.sv rtl/sal_equalizer.sv dv/unit/engine/tb_sal_eq_reduced.sv
+sal_eq_reduced_FLAGS := +incdir+dv/unit/common
 sal_eq_reduced_ARGS  := +seed=1
 
 # The model against its Python twin on random vectors
@@ -741,8 +742,8 @@ netlist-check:
 netlist-x: netlist-check
 	@mkdir -p $(NETLIST_DIR)/x
 	@echo "[netlist] x: build"
-	@$(IVERILOG) -g2012 -o $(NETLIST_DIR)/x/sim -s tb_sal_netlist_x dv/netlist/tb_sal_netlist_x.sv \
-	  $(NETLIST_DIR)/sal_demod_netlist.v $(ASAP7_MODELS) $(ASAP7_CELLS) \
+	@$(IVERILOG) -g2012 -I dv/netlist -o $(NETLIST_DIR)/x/sim -s tb_sal_netlist_x \
+	  dv/netlist/tb_sal_netlist_x.sv $(NETLIST_DIR)/sal_demod_netlist.v $(ASAP7_MODELS) $(ASAP7_CELLS) \
 	  > $(NETLIST_DIR)/x/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/x/build.log; exit 1; }
 	@echo "[netlist] x: run"
 	@$(VVP) -n $(NETLIST_DIR)/x/sim > $(NETLIST_DIR)/x/run.log 2>&1; status=$$?; \
@@ -758,7 +759,7 @@ $(NETLIST_VEC)/done: $(BUILD_DIR)/stim/netlist/done dv/netlist/sal_netlist_vecto
 netlist-test: netlist-check $(NETLIST_VEC)/done
 	@mkdir -p $(NETLIST_DIR)/smoke
 	@echo "[netlist] smoke: build"
-	@$(IVERILOG) -g2012 -o $(NETLIST_DIR)/smoke/sim -s tb_sal_netlist_smoke \
+	@$(IVERILOG) -g2012 -I dv/netlist -o $(NETLIST_DIR)/smoke/sim -s tb_sal_netlist_smoke \
 	  dv/netlist/tb_sal_netlist_smoke.sv $(NETLIST_DIR)/sal_demod_netlist.v $(ASAP7_MODELS) \
 	  $(ASAP7_CELLS) > $(NETLIST_DIR)/smoke/build.log 2>&1 \
 	  || { tail -n 20 $(NETLIST_DIR)/smoke/build.log; exit 1; }
@@ -770,7 +771,8 @@ netlist-rtl: $(NETLIST_VEC)/done
 	@mkdir -p $(NETLIST_DIR)/rtl
 	@echo "[netlist] rtl: build"
 	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(NETLIST_DIR)/rtl/obj -o sim \
-	  --top-module tb_sal_netlist_smoke $(call file_args,$(RTL_F)) dv/netlist/tb_sal_netlist_smoke.sv \
+	  --top-module tb_sal_netlist_smoke +incdir+dv/netlist $(call file_args,$(RTL_F)) \
+	  dv/netlist/tb_sal_netlist_smoke.sv \
 	  > $(NETLIST_DIR)/rtl/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/rtl/build.log; exit 1; }
 	@echo "[netlist] rtl: run"
 	@$(NETLIST_DIR)/rtl/obj/sim $(SIM_FLAGS) +vectors=$(NETLIST_VEC) > $(NETLIST_DIR)/rtl/run.log 2>&1; \

@@ -107,13 +107,17 @@ applies the gain::
     p     = a.i^2 + a.q^2
     err   = AGC_TARGET - p
     shift = (agc_count < AGC_FAST_LEN) ? AGC_FAST_SHIFT : agc_shift
-    gain' = min(max(gain + (err >>> shift), 1), 2^18 - 1)
+    gain' = min(max(gain + round(err, shift), 1), 2^18 - 1)
     agc_count' = min(agc_count + 1, 4095)
 
 The history shifts (``h3 = h2``, ``h2 = h1``, ``h1 = h0``, ``h0 = a``) and
 ``need`` decreases by one. The gain used for ``a`` is the gain before this
 update. ``AGC_TARGET``, ``AGC_FAST_LEN`` and ``AGC_FAST_SHIFT`` are global and
 ``agc_shift`` is per channel.
+
+The gain step is rounded because a truncated step ignores every error from 0
+to ``2^shift - 1``, which holds the output power about 20% below the reset
+``AGC_TARGET`` at ``agc_shift`` 17.
 
 The first ``AGC_FAST_LEN`` raw samples after a channel's reset or enable use
 the shorter fast-start shift, so that the gain reaches the signal level (about

@@ -39,6 +39,8 @@ module sal_fe_pass
   localparam int unsigned SQUARE_W = 2 * T2_W;
   localparam int unsigned AGC_ERR_W = AGC_TARGET_W + 2;
   localparam int unsigned GAIN_SUM_W = AGC_ERR_W + 1;
+  localparam int unsigned AGC_SHIFT_W = 5;
+  localparam int unsigned ERROR_EXT_W = 1 << AGC_SHIFT_W;
 
   // Farrow
   localparam int unsigned MU_W = 16;
@@ -202,17 +204,17 @@ module sal_fe_pass
   assign gain_stage6 = $signed({1'b0, stage_gain[6]});
 
   // Fields read again by later stages, registered one stage ahead of use
-  t2_t                          s9_center;
-  logic        [           4:0] s6_agc_shift;
-  t2_t                          s11_mid;
-  t2_t                          s11_prev;
-  logic        [           4:0] s12_tr_kp;
-  logic        [           4:0] s12_tr_ki;
-  logic signed [TR_INTEG_W-1:0] s13_integ;
-  logic        [           1:0] s14_need;
-  logic                         s14_on_time;
-  logic        [     NCO_W-1:0] s14_frac;
-  logic signed [TR_INTEG_W-1:0] s14_held_step_adj;
+  t2_t                           s9_center;
+  logic        [AGC_SHIFT_W-1:0] s6_agc_shift;
+  t2_t                           s11_mid;
+  t2_t                           s11_prev;
+  logic        [            4:0] s12_tr_kp;
+  logic        [            4:0] s12_tr_ki;
+  logic signed [ TR_INTEG_W-1:0] s13_integ;
+  logic        [            1:0] s14_need;
+  logic                          s14_on_time;
+  logic        [      NCO_W-1:0] s14_frac;
+  logic signed [ TR_INTEG_W-1:0] s14_held_step_adj;
 
   always_ff @(posedge clk) begin
     s6_agc_shift <= agc_fast[stage_channel[5]] ? agc_fast_shift : agc_shift[stage_channel[5]];
@@ -416,10 +418,19 @@ module sal_fe_pass
         AGC_ERR_W'(lane_square[1]);
   end
 
-  logic signed [GAIN_SUM_W-1:0] gain_sum;
-  logic [AGC_GAIN_W-1:0] gain_next;
+  // Rounding adds 2^(shift-1) ahead of the shift, which is the same as adding
+  // the error bit just below the cut as the adder's carry-in. The error is
+  // sign-extended so that every shift of the field selects a defined bit.
+  logic signed [ERROR_EXT_W-1:0] error_extended;
+  logic                          round_bit;
+  logic signed [ GAIN_SUM_W-1:0] round_carry;
+  logic signed [ GAIN_SUM_W-1:0] gain_sum;
+  logic        [ AGC_GAIN_W-1:0] gain_next;
 
-  assign gain_sum = GAIN_SUM_W'(gain_stage6) + GAIN_SUM_W'(s6_error >>> s6_agc_shift);
+  assign error_extended = ERROR_EXT_W'(s6_error);
+  assign round_bit = s6_agc_shift != '0 && error_extended[s6_agc_shift-1'b1];
+  assign round_carry = GAIN_SUM_W'(round_bit);
+  assign gain_sum = GAIN_SUM_W'(gain_stage6) + GAIN_SUM_W'(s6_error >>> s6_agc_shift) + round_carry;
 
   always_comb begin
     if (gain_sum < GAIN_MIN) begin

@@ -143,7 +143,7 @@ class FrontEnd:
         power = scaled[0] ** 2 + scaled[1] ** 2
         error = self.agc_target - power
         shift = self.fast_shift if self.agc_count < self.fast_len else self.agc_shift
-        self.gain = clamp(self.gain + (error >> shift), 1, (1 << 18) - 1)
+        self.gain = clamp(self.gain + rshift_round(error, shift), 1, (1 << 18) - 1)
         self.agc_count = min(self.agc_count + 1, 4095)
         self.history = [scaled] + self.history[:3]
         self.need -= 1

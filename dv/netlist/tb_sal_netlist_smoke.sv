@@ -6,19 +6,14 @@
 
 module tb_sal_netlist_smoke;
 
-  localparam realtime CLOCK_HALF = 1.5ns;
   localparam realtime SETTLE = 0.75ns;
   localparam int unsigned NUM_CHANNELS = 16;
-  localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned READY_TIMEOUT = 16;
-  localparam int unsigned APB_TIMEOUT = 64;
   localparam int unsigned SINK_CREDITS = 8;
   localparam longint unsigned SYMBOL_TIMEOUT = 4000;
   localparam int unsigned IDLE_CYCLES = 200;
-  localparam int unsigned REPORT_LIMIT = 10;
   localparam longint unsigned PROGRESS_CYCLES = 500;
 
-  localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_ENABLE = 12'h004;
   localparam logic [11:0] REG_ADMIT_ERR = 12'h02C;
   localparam logic [11:0] REG_PART_ERR = 12'h030;
@@ -33,81 +28,19 @@ module tb_sal_netlist_smoke;
   localparam logic [11:0] REG_CNT_OVERFLOW = 12'h20;
   localparam logic [11:0] REG_CNT_DISCARD = 12'h24;
   localparam logic [11:0] REG_CNT_DROP = 12'h28;
-  localparam logic [31:0] ID_VALUE = 32'h5A1D_0100;
 
   // ==========================================================================
   // Block and ports
   // ==========================================================================
-  logic        clk;
-  logic        rst_n;
+  `include "sal_netlist_ports.svh"
 
-  logic        s_axis_tvalid;
-  wire         s_axis_tready;
-  logic [31:0] s_axis_tdata;
-  logic [ 3:0] s_axis_tdest;
-
-  wire         m_axis_tvalid;
-  logic        m_axis_tready;
-  wire  [31:0] m_axis_tdata;
-  wire         m_axis_tuser;
-  wire  [ 3:0] m_axis_tdest;
-
-  logic        credit_valid;
-  wire         credit_ready;
-  logic [ 3:0] credit_dest;
-  wire         credit_restart;
-
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  wire  [31:0] prdata;
-  wire         pready;
-  wire         pslverr;
-
-  wire         irq;
-
-  sal_demod dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tdest  (s_axis_tdest),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tuser  (m_axis_tuser),
-      .m_axis_tdest  (m_axis_tdest),
-      .credit_valid  (credit_valid),
-      .credit_ready  (credit_ready),
-      .credit_dest   (credit_dest),
-      .credit_restart(credit_restart),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .irq           (irq)
-  );
+  // Netlist or RTL
+  sal_demod dut (.*);
 
   // ==========================================================================
-  // Clock and cycle count
+  // Cycle count
   // ==========================================================================
   longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF) clk = !clk;
-  end
 
   initial begin
     cycle = 0;
@@ -463,19 +396,7 @@ module tb_sal_netlist_smoke;
     load_setup();
 
     rst_n = 1'b1;
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata = '0;
-    s_axis_tdest = '0;
-    m_axis_tready = 1'b1;
-    credit_valid = 1'b0;
-    credit_dest = '0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
+    drive_idle();
 
     // Reset and restart. A falling edge applies the asynchronous reset
     // whatever the initial state.

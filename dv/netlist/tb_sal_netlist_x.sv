@@ -6,79 +6,16 @@
 
 module tb_sal_netlist_x;
 
-  localparam realtime CLOCK_HALF = 1.5ns;
-  localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned CHECK_CYCLES = 256;
   localparam int unsigned APB_START = 64;
-  localparam int unsigned APB_TIMEOUT = 64;
-  localparam int unsigned REPORT_LIMIT = 10;
-
-  localparam logic [11:0] REG_ID = 12'h000;
-  localparam logic [31:0] ID_VALUE = 32'h5A1D_0100;
 
   // ==========================================================================
   // Block and ports
   // ==========================================================================
-  logic        clk;
-  logic        rst_n;
+  `include "sal_netlist_ports.svh"
 
-  logic        s_axis_tvalid;
-  wire         s_axis_tready;
-  logic [31:0] s_axis_tdata;
-  logic [ 3:0] s_axis_tdest;
-
-  wire         m_axis_tvalid;
-  logic        m_axis_tready;
-  wire  [31:0] m_axis_tdata;
-  wire         m_axis_tuser;
-  wire  [ 3:0] m_axis_tdest;
-
-  logic        credit_valid;
-  wire         credit_ready;
-  logic [ 3:0] credit_dest;
-  wire         credit_restart;
-
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  wire  [31:0] prdata;
-  wire         pready;
-  wire         pslverr;
-
-  wire         irq;
-
-  sal_demod dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tdest  (s_axis_tdest),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tuser  (m_axis_tuser),
-      .m_axis_tdest  (m_axis_tdest),
-      .credit_valid  (credit_valid),
-      .credit_ready  (credit_ready),
-      .credit_dest   (credit_dest),
-      .credit_restart(credit_restart),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .irq           (irq)
-  );
+  // Netlist or RTL
+  sal_demod dut (.*);
 
   localparam string CONTROL_NAMES =
       "s_axis_tready m_axis_tvalid credit_ready credit_restart pready pslverr irq";
@@ -88,19 +25,11 @@ module tb_sal_netlist_x;
   };
 
   // ==========================================================================
-  // Clock
-  // ==========================================================================
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF) clk = !clk;
-  end
-
-  // ==========================================================================
   // Checks
   // ==========================================================================
   int unsigned errors;
   int unsigned unknown_cycles;
-  int          first_known_in_reset;
+  int first_known_in_reset;
 
   function automatic void error(input string message);
     errors++;
@@ -142,19 +71,7 @@ module tb_sal_netlist_x;
     apb_waits = 0;
 
     rst_n = 1'b0;
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata = '0;
-    s_axis_tdest = '0;
-    m_axis_tready = 1'b1;
-    credit_valid = 1'b0;
-    credit_dest = '0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
+    drive_idle();
 
     for (int unsigned cycle = 0; cycle < RESET_CYCLES; cycle++) begin
       @(negedge clk);

@@ -118,7 +118,6 @@ module tb_sal_demod;
   longint unsigned slots;
 
   task automatic measure();
-`ifndef SAL_NETLIST
     bit has_data;
     bit ready;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -171,7 +170,6 @@ module tb_sal_demod;
         end
       end
     end
-`endif
   endtask
 
   // ==========================================================================
@@ -235,7 +233,6 @@ module tb_sal_demod;
   longint unsigned        commit_pick_index     [NUM_CHANNELS];
 
   task automatic observe();
-`ifndef SAL_NETLIST
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (harness.dut.pick.valid && harness.dut.pick.channel == chan_t'(c)) begin
         pick_phase = int'(cycle % 3);
@@ -274,7 +271,6 @@ module tb_sal_demod;
     if (harness.dut.fill_high[SLOW_CHANNEL]) begin
       fill_high_cycles++;
     end
-`endif
   endtask
 
   // Scheduled forced samples, drop windows and PENDING reads
@@ -317,11 +313,9 @@ module tb_sal_demod;
         if (!enabled_model[c] && !disable_due[c]) begin
           continue;
         end
-`ifndef SAL_NETLIST
         if (harness.dut.chan_ctl.chan_reset[c] !== 1'b1) begin
           fail($sformatf("chan_ctl.chan_reset of channel %0d not set in its reset cycle", c));
         end
-`endif
         presented = harness.m_axis_tvalid === 1'b1 && harness.m_axis_tready !== 1'b1
             && harness.m_axis_tdest == channel;
         reset_count[c]++;
@@ -338,9 +332,7 @@ module tb_sal_demod;
           pick_offset_hits[offset]++;
         end
         resets_in_flight += in_flight[c] ? 1 : 0;
-`ifndef SAL_NETLIST
         resets_queue_full += !in_flight[c] && harness.dut.out_credit[c] === 1'b0 ? 1 : 0;
-`endif
         resets_beat_presented += presented ? 1 : 0;
         if (disable_due[c]) begin
           board.disable_channel(channel, presented);

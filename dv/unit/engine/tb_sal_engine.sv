@@ -77,25 +77,9 @@ module tb_sal_engine;
   );
 
   // ==========================================================================
-  // Clock and watchdog
+  // Clock, watchdog and reset
   // ==========================================================================
-  int unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG_CYCLES) begin
-        $fatal(1, "FAIL: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-      end
-    end
-  end
+  `include "sal_unit_clock.svh"
 
   // ==========================================================================
   // One symbol in flight
@@ -899,9 +883,7 @@ module tb_sal_engine;
     slot   = '0;
     row_rd = '0;
 
-    rst_n  = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    apply_reset();
     while (cycle % SLOT_CYCLES != 0) @(negedge clk);
 
     // Phases: global thresholds change only while nothing is in flight

@@ -113,25 +113,9 @@ module tb_sal_eq_reduced;
   );
 
   // ==========================================================================
-  // Clock and watchdog
+  // Clock, watchdog and reset
   // ==========================================================================
-  int unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG_CYCLES) begin
-        $fatal(1, "FAIL: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-      end
-    end
-  end
+  `include "sal_unit_clock.svh"
 
   // ==========================================================================
   // Random stimulus
@@ -364,9 +348,7 @@ module tb_sal_eq_reduced;
     peak_sat_count = 0;
     drive_idle();
 
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    apply_reset();
 
     // Slots back to back or with a random gap, three rows each
     for (int unsigned index = 0; index < SLOTS; index++) begin

@@ -53,25 +53,9 @@ module tb_sal_frontend;
   );
 
   // ==========================================================================
-  // Clock and watchdog
+  // Clock, watchdog and reset
   // ==========================================================================
-  int unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG_CYCLES) begin
-        $fatal(1, "FAIL: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-      end
-    end
-  end
+  `include "sal_unit_clock.svh"
 
   // ==========================================================================
   // Channel sources, ingress stand-in and models
@@ -497,9 +481,7 @@ module tb_sal_frontend;
       response_pipe[k].valid = 1'b0;
     end
 
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    apply_reset();
     @(negedge clk);
 
     // Random rates, random consumer and per-channel resets
