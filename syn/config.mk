@@ -119,8 +119,11 @@ export HOLD_SLACK_MARGIN   = 20
 endif
 
 # The context places its fifteen context RAM macros by hand for the same
-# reason, and keeps the ingress's hold margin.
+# reason, and keeps the ingress's hold margin. Its clock tree of about 11,000
+# registers is five buffers deep, with an insertion delay of about 350 ps, so
+# its inputs are taken as launched 300 ps late (see the SDC).
 ifeq ($(SAL_UNIT),sal_context)
 export MACRO_PLACEMENT_TCL = $(SAL_ROOT)/syn/sal_context_macros.tcl
 export HOLD_SLACK_MARGIN   = 20
+export SAL_LAUNCH_LATENCY  = 300
 endif

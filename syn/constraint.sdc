@@ -20,6 +20,18 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set io_delay_max 600
 set io_delay_min 50
 
+# A unit laid out alone takes its inputs from registers of the neighbouring
+# units, which sit on the same clock tree as its own registers. Where the
+# unit's tree is deep, the launch of those registers is delayed by about its
+# insertion delay, so SAL_LAUNCH_LATENCY adds that much to the minimum input
+# delay. Without it the context's input registers and RAM data pins miss hold
+# by up to 357 ps, which a neighbour on the same tree would not cause.
+if { [info exists ::env(SAL_LAUNCH_LATENCY)] } {
+  set io_delay_min_in [expr {$io_delay_min + $::env(SAL_LAUNCH_LATENCY)}]
+} else {
+  set io_delay_min_in $io_delay_min
+}
+
 # At the top, rst_n is asynchronous and enters through the reset
 # synchronizer. A unit takes its rst_n from the synchronizer's flop, so there
 # it is timed like any other input.
@@ -33,7 +45,7 @@ if { [llength $reset_sync_cells] > 0 } {
 set data_outputs [all_outputs]
 
 set_input_delay -clock clk -max $io_delay_max $data_inputs
-set_input_delay -clock clk -min $io_delay_min $data_inputs
+set_input_delay -clock clk -min $io_delay_min_in $data_inputs
 set_output_delay -clock clk -max $io_delay_max $data_outputs
 set_output_delay -clock clk -min $io_delay_min $data_outputs
 
