@@ -394,6 +394,33 @@ top_mode_change_ARGS := +test=mode_change +seed=14 +stim=$(BUILD_DIR)/stim/mode_
 $(BUILD_DIR)/top_mode_change/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mode_change/done FORCE
 	$(call top_traffic,top_mode_change,mode_change)
 
+# Lock detector tests of the gain-one modes. top_declare_gain1 splices the
+# noise of its second case into two channels and then restores their signal.
+TESTS += top_noise_hiqam
+top_noise_hiqam_ARGS := +test=noise_hiqam +seed=20 +stim=$(BUILD_DIR)/stim/noise_hiqam \
+  +out=$(BUILD_DIR)/top_noise_hiqam
+$(BUILD_DIR)/top_noise_hiqam/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/noise_hiqam/done FORCE
+	$(call top_traffic,top_noise_hiqam,noise_hiqam)
+
+TESTS += top_declare_gain1
+top_declare_gain1_ARGS := +test=declare_gain1 +seed=21 +stim=$(BUILD_DIR)/stim/declare_gain1 \
+  +stim_alt=$(BUILD_DIR)/stim/declare_gain1_alt +out=$(BUILD_DIR)/top_declare_gain1
+$(BUILD_DIR)/top_declare_gain1/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/declare_gain1/done \
+  $(BUILD_DIR)/stim/declare_gain1_alt/done FORCE
+	$(call top_traffic,top_declare_gain1,declare_gain1)
+
+TESTS += top_acq_lag72
+top_acq_lag72_ARGS := +test=acq_lag72 +seed=22 +stim=$(BUILD_DIR)/stim/acq_lag72 \
+  +out=$(BUILD_DIR)/top_acq_lag72
+$(BUILD_DIR)/top_acq_lag72/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_lag72/done FORCE
+	$(call top_traffic,top_acq_lag72,acq_lag72)
+
+TESTS += top_false_conv
+top_false_conv_ARGS := +test=false_conv +seed=23 +stim=$(BUILD_DIR)/stim/false_conv \
+  +out=$(BUILD_DIR)/top_false_conv
+$(BUILD_DIR)/top_false_conv/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/false_conv/done FORCE
+	$(call top_traffic,top_false_conv,false_conv)
+
 TESTS += top_paper
 top_paper_ARGS := +test=paper +seed=16 +stim=$(BUILD_DIR)/stim/paper +out=$(BUILD_DIR)/top_paper \
   +max_cycles=2000000
@@ -552,7 +579,7 @@ SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
 # Tests that fail on a known issue of the README. They run and report like
 # every other test, and their failure is printed but does not fail the target.
-KNOWN_FAILING := top_false_acq
+KNOWN_FAILING := top_false_acq top_noise_hiqam top_declare_gain1 top_acq_lag72
 
 # The top-level builds take longest, so they are started first. Make starts
 # a target whose prerequisites were still running only after every other

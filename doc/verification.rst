@@ -177,6 +177,29 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        before the next commit, every 64-symbol part that correlates with the
        input at 0.9 or more must sit within 9 degrees of the grid (a weaker
        part holds a quarter-turn slip)
+   * - ``top_noise_hiqam``
+     - noise alone for 6,500 symbols on channels set to 128- and 256-QAM,
+       and to 32-QAM as a control, in ACQ and AUTO_GAIN1; every lock shown
+       on noise must be declared within 2,000 symbols of its first locked
+       symbol (fails, see the README)
+   * - ``top_declare_gain1``
+     - AUTO_GAIN1 with ``auto_reacq`` clear, echo-free 32-QAM at 100 to
+       130 kHz; a channel that has shown lock for 128 symbols is given a
+       72-degree taps state or a burst of noise and must be declared within
+       2,000 symbols, read ``STATUS`` with tracking and locked clear after
+       the declaration and run no symbol in PI form until it locks again,
+       and that lock must hold for 2,000 symbols with no declaration and sit
+       on the grid as in ``top_mode_change`` (fails, see the README)
+   * - ``top_acq_lag72``
+     - ACQ, echo-free 32-QAM at 100 to 130 kHz and 30 to 40 dB; a 72-degree
+       taps state forced once the channel has shown lock for 512 symbols
+       must be declared within 2,000 symbols (fails, see the README)
+   * - ``top_false_conv``
+     - 32-QAM in ACQ and AUTO_GAIN1 with ``LOCK_VAR`` at zero, so that no
+       window qualifies for lock while ``LOCK_PWR`` still bounds the trial
+       power; a 72-degree taps state forced at symbol 2,500 must be declared
+       or back on the grid within 2,000 symbols as in ``top_false_lock``,
+       and no channel may lock or be declared before it
    * - ``top_paper``
      - ACQ mode for 20,000 symbols: every output symbol matches the model, and
        the model's phase accumulator equals the running sum of its detector

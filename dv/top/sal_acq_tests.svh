@@ -53,7 +53,8 @@ typedef enum int unsigned {
   ROLE_QAM_COMMIT,
   ROLE_RATE_COMMIT,
   ROLE_MU_COMMIT,
-  ROLE_GAIN_COMMIT
+  ROLE_GAIN_COMMIT,
+  ROLE_NOISE_BURST
 } acq_role_e;
 
 acq_role_e       acq_role      [NUM_CHANNELS];
@@ -88,7 +89,7 @@ end
 
 function automatic bit acq_is_test();
   return test_name inside {"acquire", "acquire16", "false_lock", "false_acq", "mode_change", "paper", "ser",
-                       "edge", "qam"};
+                       "edge", "qam"} || lock_is_test();
 endfunction
 
 function automatic bit acq_profile();
@@ -102,6 +103,7 @@ function automatic bit acq_profile();
     "ser": case_name = "ser16";
     "edge": case_name = "acq_edge8";
     "qam": case_name = "acq_qam";
+    "noise_hiqam", "declare_gain1", "acq_lag72", "false_conv": case_name = test_name;
     default: return 1'b0;
   endcase
   sink.consume_percent = 25;
@@ -190,6 +192,7 @@ function automatic void acq_configure();
       end
     end
     "mode_change": acq_mode_plan();
+    "noise_hiqam", "declare_gain1", "acq_lag72", "false_conv": lock_configure();
     "edge": begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         acq_start_mode[c] = acq_edge_mode();
@@ -1370,7 +1373,7 @@ task automatic acq_test(output bit handled);
     "paper": test_paper();
     "ser": test_ser();
     "edge", "qam": test_acq_outcome();
-    default: handled = 1'b0;
+    default: lock_test(handled);
   endcase
   if (handled && acq_failures != 0) begin
     fail($sformatf("%0d acquisition checks failed", acq_failures));

@@ -1664,6 +1664,7 @@ module tb_sal_demod;
   // Acquisition and scenario tests
   // ==========================================================================
   `include "sal_acq_tests.svh"
+  `include "sal_lock_tests.svh"
   `include "sal_scenario_tests.svh"
 
 `ifdef SAL_COVER
