@@ -256,9 +256,14 @@ class sal_engine_model;
                  (longint'(1) << ERR_POWER_W) - 1);
   endfunction
 
-  // Decision-error power of Zd turned by +18 degrees (negative = 0) or -18
+  // Decision-error power of Zd turned by +18 degrees (negative = 0) or -18,
+  // and back by the lag
   static function longint trial_power(input longint zd_i, input longint zd_q, input bit negative,
-                                      input int unsigned code);
+                                      input longint lag, input int unsigned code);
+    longint delta_sin;
+    longint delta_cos;
+    longint trial_cos;
+    longint trial_sin;
     longint cos_i;
     longint sin_q;
     longint sin_i;
@@ -269,10 +274,21 @@ class sal_engine_model;
     longint level_q;
     longint error_i;
     longint error_q;
-    cos_i = zd_i * longint'(TRIAL_COS);
-    sin_q = zd_q * longint'(TRIAL_SIN);
-    sin_i = zd_i * longint'(TRIAL_SIN);
-    cos_q = zd_q * longint'(TRIAL_COS);
+    // First-order turn of the 18-degree pair
+    delta_sin = round_sh(lag * TRIAL_KS, 15);
+    delta_cos = round_sh(lag * TRIAL_KC, 15);
+    if (negative) begin
+      trial_cos = longint'(TRIAL_COS) - delta_sin;
+      trial_sin = longint'(TRIAL_SIN) + delta_cos;
+    end else begin
+      trial_cos = longint'(TRIAL_COS) + delta_sin;
+      trial_sin = longint'(TRIAL_SIN) - delta_cos;
+    end
+
+    cos_i = zd_i * trial_cos;
+    sin_q = zd_q * trial_sin;
+    sin_i = zd_i * trial_sin;
+    cos_q = zd_q * trial_cos;
     if (negative) begin
       point_i = sat(round_sh(cos_i + sin_q, 15), Z_W);
       point_q = sat(round_sh(cos_q - sin_i, 15), Z_W);
@@ -309,6 +325,7 @@ class sal_engine_model;
     longint level_q;
     longint d_i;
     longint d_q;
+    longint lag;
     longint trial_pos;
     longint trial_neg;
     longint beta_i;
@@ -423,8 +440,9 @@ class sal_engine_model;
     slice(zd_i, zd_q, code, level_i, level_q);
     d_i = level_i * QAM_G[code];
     d_q = level_q * QAM_G[code];
-    trial_pos = trial_power(zd_i, zd_q, 1'b0, code);
-    trial_neg = trial_power(zd_i, zd_q, 1'b1, code);
+    lag = pi_loop ? 0 : sext(64'(st.eps_mean), EPS_MEAN_W);
+    trial_pos = trial_power(zd_i, zd_q, 1'b0, lag, code);
+    trial_neg = trial_power(zd_i, zd_q, 1'b1, lag, code);
 
     // Stop-and-go flags and gated error
     beta_i = zd_i < 0 ? -QAM_B[code] : QAM_B[code];
@@ -510,6 +528,7 @@ class sal_engine_model;
     longint mean;
     longint var64;
     longint seed;
+    longint eps_mean;
     longint horizon;
     longint baseline;
     bit locked;
@@ -536,6 +555,7 @@ class sal_engine_model;
     bad_run = zext(64'(st.bad_run), 2);
     trial_run = zext(64'(st.trial_run), 2);
     acq_windows = zext(64'(st.acq_windows), 8);
+    eps_mean = sext(64'(st.eps_mean), EPS_MEAN_W);
     window = zext(64'(st.win_count), 8);
     age = zext(64'(st.age), AGE_W);
     horizon = clamp(zext(64'(glb.plateau_horizon), 3), 0, longint'(PWR_HIST_DEPTH));
@@ -562,6 +582,7 @@ class sal_engine_model;
       if (var64 < 0) begin
         var64 = 0;
       end
+      var64 = var64 <<< QAM_VAR_SHIFT_MODEL[code];
       var_sum += var64;
       good = pwr_stat ?
           (pwr64 <= zext(64'(glb.lock_pwr), 28)) : (var64 <= zext(64'(glb.lock_var), 24));
@@ -569,7 +590,8 @@ class sal_engine_model;
         lock_run = good ? clamp(lock_run + 1, 0, 2) : 0;
         lock_now = lock_run == 2;
       end
-      seed  = wrap_u(eps_sum * 4, PHASE_W);
+      seed = wrap_u(eps_sum * 4, PHASE_W);
+      eps_mean = sat(mean, EPS_MEAN_W);
 
       // Rotated grid, in every mode and whether locked or not
       trial = trial_pos64 < trial_neg64 ? trial_pos64 : trial_neg64;
@@ -628,6 +650,7 @@ class sal_engine_model;
     result.seeded = 1'b0;
     if (declare) begin
       st.locked = 1'b0;
+      st.tracking = 1'b0;
       lock_run = 0;
       bad_run = 0;
       trial_run = 0;
@@ -668,6 +691,7 @@ class sal_engine_model;
     st.bad_run = 2'(bad_run);
     st.trial_run = 2'(trial_run);
     st.acq_windows = 8'(acq_windows);
+    st.eps_mean = EPS_MEAN_W'(eps_mean);
   endfunction
 
 endclass

@@ -85,7 +85,7 @@ class sal_fe_model;
     power = scaled_i * scaled_i + scaled_q * scaled_q;
     error = agc_target - power;
     shift = agc_count < fast_len ? fast_shift : agc_shift;
-    gain = clamp(gain + (error >>> shift), 1, (ONE <<< AGC_GAIN_W) - 1);
+    gain = clamp(gain + round_sh(error, 32'(shift)), 1, (ONE <<< AGC_GAIN_W) - 1);
     agc_count = clamp(agc_count + 1, 0, (ONE <<< AID_COUNT_W) - 1);
 
     for (int h = 3; h > 0; h--) begin

@@ -387,6 +387,7 @@ class LockState:
     trial_pos64: float = 0.0
     trial_neg64: float = 0.0
     trial_run:   int   = 0
+    eps_mean:    float = 0.0
 
 
 def plateau_armed(st, cfg):
@@ -399,17 +400,25 @@ def plateau_armed(st, cfg):
 # Decision-error power shift per constellation code, to 32-QAM grid units
 PWR_SHIFT = {0: 11, 1: 10, 2: 9, 3: 8, 4: 7}
 
+# Eps-variance shift per constellation code, to 16- and 32-QAM
+VAR_SHIFT = {0: 0, 1: 0, 2: 1, 3: 2, 4: 2}
+EPS_MEAN_MAX = 2047.0
+
 
 def error_power(e, cfg):
     return min((e.real * e.real + e.imag * e.imag) / 2.0 ** PWR_SHIFT.get(cfg.qam, 11), 2.0 ** 21)
 
 
-def trial_powers(zd, cfg):
-    """Decision-error powers of Zd turned by +18 and -18 degrees."""
+def trial_powers(zd, cfg, lag=0.0):
+    """Decision-error powers of Zd turned by +18 and -18 degrees and back by
+    the lag (16-bit angle units), a first-order turn as in the bit-exact
+    model."""
+    lag_rad = lag * TWO_PI / ANGLE16
+    cos, sin = math.cos(TRIAL_ANGLE), math.sin(TRIAL_ANGLE)
     powers = []
     for sign in (1.0, -1.0):
-        turned = clip_complex(zd * complex(math.cos(TRIAL_ANGLE), sign * math.sin(TRIAL_ANGLE)),
-                              Z_MAX)
+        pair = complex(cos + sign * lag_rad * sin, sign * (sin - sign * lag_rad * cos))
+        turned = clip_complex(zd * pair, Z_MAX)
         decision = slicer(turned, cfg.qam)[2]
         powers.append(error_power(clip_complex(turned - decision, ERR_MAX), cfg))
     return powers
@@ -439,12 +448,14 @@ def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report, trial_q=(0.0, 0
     if st.win_count % 64 == 63:
         mean = st.eps_sum / 64.0
         var64 = max(st.eps_sq_sum / 64.0 - mean * mean / 256.0, 0.0)
+        var64 *= 2 ** VAR_SHIFT.get(cfg.qam, 0)
         st.var_sum += var64
         good = (st.pwr64 <= cfg.lock_pwr) if pwr_stat else (var64 <= cfg.lock_var)
         if not st.locked:
             st.lock_run = min(st.lock_run + 1, 2) if good else 0
             lock_now = st.lock_run == 2
         st.seed = math.remainder(mean * TWO_PI / ANGLE16, TWO_PI)
+        st.eps_mean = min(max(mean, -EPS_MEAN_MAX - 1), EPS_MEAN_MAX)
         rotated = trial_rotated(st, cfg)
         st.trial_run = min(st.trial_run + 1, 2) if rotated else 0
         if st.trial_run == 2:
@@ -490,7 +501,7 @@ def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report, trial_q=(0.0, 0
     st.age = min(st.age + 1, AGE_MAX)
 
     if declare:
-        st.locked = False
+        st.locked = st.tracking = False
         st.lock_run = st.bad_run = st.trial_run = st.acq_windows = 0
     elif lock_now:
         st.locked = True
@@ -598,7 +609,7 @@ def run_channel(t2, cfg, force=None):
         theta, integ = phase_loop(theta, integ, eps, pi_form, kp, ki)
 
         # lock detector
-        trial_q = trial_powers(zd, cfg)
+        trial_q = trial_powers(zd, cfg, 0.0 if pi_form else st.eps_mean)
         declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg, report,
                                           trial_q)
         if declare:

@@ -49,6 +49,8 @@ ATAN = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 CORDIC_START = 39797
 TRIAL_COS = 31164
 TRIAL_SIN = 10126
+TRIAL_KS = 31812
+TRIAL_KC = 97905
 
 # code: (levels per axis, grid unit, beta, first missing level, fold level)
 CONSTELLATIONS = {
@@ -69,6 +71,7 @@ STATE_FIELDS = (
     "locked", "tracking", "win_count", "eps_sum", "eps_sq_sum", "var_sum",
     "pwr64", "trial_pos64", "trial_neg64", "pwr256", "hist0", "hist1", "hist2", "hist3",
     "age", "sat_sum", "flag_sum", "lock_run", "bad_run", "trial_run", "acq_windows",
+    "eps_mean",
 )
 
 ENGINE_FIELDS = (
@@ -143,7 +146,7 @@ class FrontEnd:
         power = scaled[0] ** 2 + scaled[1] ** 2
         error = self.agc_target - power
         shift = self.fast_shift if self.agc_count < self.fast_len else self.agc_shift
-        self.gain = clamp(self.gain + (error >> shift), 1, (1 << 18) - 1)
+        self.gain = clamp(self.gain + rshift_round(error, shift), 1, (1 << 18) - 1)
         self.agc_count = min(self.agc_count + 1, 4095)
         self.history = [scaled] + self.history[:3]
         self.need -= 1
@@ -233,6 +236,7 @@ def arcsine_detector(zd, decision):
 
 # Decision-error power shift per constellation code
 PWR_SHIFT = {0: 11, 1: 10, 2: 9, 3: 8, 4: 7}
+VAR_SHIFT = {0: 0, 1: 0, 2: 1, 3: 2, 4: 2}
 
 
 def constellation(code):
@@ -258,11 +262,15 @@ def error_power(error, code):
     return min((error[0] ** 2 + error[1] ** 2) >> PWR_SHIFT[constellation(code)], (1 << 21) - 1)
 
 
-def trial_powers(zd, code):
-    """Decision-error powers of Zd turned by +18 and -18 degrees."""
-    cos_i, sin_q = zd[0] * TRIAL_COS, zd[1] * TRIAL_SIN
-    sin_i, cos_q = zd[0] * TRIAL_SIN, zd[1] * TRIAL_COS
-    turned = (((cos_i - sin_q), (sin_i + cos_q)), ((cos_i + sin_q), (cos_q - sin_i)))
+def trial_powers(zd, code, lag=0):
+    """Decision-error powers of Zd turned by +18 and -18 degrees and back by
+    the lag, a first-order turn."""
+    delta_sin = rshift_round(lag * TRIAL_KS, 15)
+    delta_cos = rshift_round(lag * TRIAL_KC, 15)
+    cos_p, sin_p = TRIAL_COS + delta_sin, TRIAL_SIN - delta_cos
+    cos_n, sin_n = TRIAL_COS - delta_sin, TRIAL_SIN + delta_cos
+    turned = ((zd[0] * cos_p - zd[1] * sin_p, zd[0] * sin_p + zd[1] * cos_p),
+              (zd[0] * cos_n + zd[1] * sin_n, zd[1] * cos_n - zd[0] * sin_n))
     powers = []
     for point in turned:
         point = tuple(saturate(rshift_round(v, 15), 16) for v in point)
@@ -363,7 +371,8 @@ class Engine:
         out["zd_i"], out["zd_q"] = zd
         code = cfg["qam"]
         (out["hard_i"], out["hard_q"]), decision = slice_symbol(zd, code)
-        trial = trial_powers(zd, code)
+        pi_loop, pwr_stat, kp, ki = self.loop_form(cfg["loop_mode"], st["tracking"], cfg)
+        trial = trial_powers(zd, code, 0 if pi_loop else st["eps_mean"])
         out["soft_i"] = saturate(rshift_round(zd[0], 4), 12)
         out["soft_q"] = saturate(rshift_round(zd[1], 4), 12)
 
@@ -389,7 +398,6 @@ class Engine:
         # Phase detector and loop
         eps = arcsine_detector(zd, decision)
         out["eps"] = eps
-        pi_loop, pwr_stat, kp, ki = self.loop_form(cfg["loop_mode"], st["tracking"], cfg)
         out["pi_loop"] = int(pi_loop)
         out["pwr_stat"] = int(pwr_stat)
         detector = eps * 256
@@ -429,6 +437,7 @@ class Engine:
         if window % 64 == 63:
             mean = new["eps_sum"] >> 6
             spread = max((new["eps_sq_sum"] >> 6) - ((mean * mean) >> 8), 0)
+            spread <<= VAR_SHIFT[constellation(cfg["qam"])]
             new["var_sum"] += spread
             if pwr_stat:
                 good = new["pwr64"] <= glb["lock_pwr"]
@@ -438,6 +447,7 @@ class Engine:
                 new["lock_run"] = min(new["lock_run"] + 1, 2) if good else 0
                 lock_now = int(new["lock_run"] == 2)
             seed = to_unsigned(new["eps_sum"] * 4, 24)
+            new["eps_mean"] = saturate(mean, 12)
             best = min(new["trial_pos64"], new["trial_neg64"])
             rotated = best <= glb["lock_pwr"] and best < new["pwr64"] >> 1
             new["trial_run"] = min(new["trial_run"] + 1, 2) if rotated else 0
@@ -478,8 +488,8 @@ class Engine:
         new["age"] = min(new["age"] + 1, 4095)
         out["seeded"] = 0
         if declare:
-            new["locked"] = new["lock_run"] = new["bad_run"] = new["trial_run"] = 0
-            new["acq_windows"] = 0
+            new["locked"] = new["tracking"] = new["lock_run"] = new["bad_run"] = 0
+            new["trial_run"] = new["acq_windows"] = 0
         elif lock_now:
             new["locked"] = 1
             new["lock_run"] = new["bad_run"] = new["acq_windows"] = 0

@@ -9,7 +9,7 @@ module tb_sal_model;
 
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned FE_FIELDS = 12;
-  localparam int unsigned ENGINE_SCALARS = 55;
+  localparam int unsigned ENGINE_SCALARS = 56;
   localparam int unsigned ENGINE_FIELDS = ENGINE_SCALARS + 4 * MODEL_TAPS;
 
   localparam string FE_NAMES[FE_FIELDS] = '{
@@ -92,10 +92,11 @@ module tb_sal_model;
       "lock_run",
       "bad_run",
       "trial_run",
-      "acq_windows"
+      "acq_windows",
+      "eps_mean"
   };
 
-  localparam string COVER_NAMES[22] = '{
+  localparam string COVER_NAMES[25] = '{
       "declare",
       "locked",
       "saturation",
@@ -113,6 +114,9 @@ module tb_sal_model;
       "plateau declare",
       "rotated declare",
       "unlock declare",
+      "tracking cleared",
+      "trial lag",
+      "variance shift",
       "mode reacquire",
       "deposit",
       "deposit at pick",
@@ -335,6 +339,7 @@ module tb_sal_model;
     got[52] = zext(64'(s.bad_run), 2);
     got[53] = zext(64'(s.trial_run), 2);
     got[54] = zext(64'(s.acq_windows), 8);
+    got[55] = sext(64'(s.eps_mean), EPS_MEAN_W);
     for (int j = 0; j < MODEL_TAPS; j++) begin
       got[ENGINE_SCALARS+2*j] = engine.tap_i[j];
       got[ENGINE_SCALARS+2*j+1] = engine.tap_q[j];
@@ -371,8 +376,8 @@ module tb_sal_model;
     int              stim;
     int              golden;
     string           kind;
-    int              values     [           96];
-    longint          got        [ENGINE_FIELDS];
+    int              values       [           96];
+    longint          got          [ENGINE_FIELDS];
     longint          want;
     chan_static_t    stat;
     global_cfg_t     glb;
@@ -382,9 +387,13 @@ module tb_sal_model;
     sal_chan_model   channel;
     sal_eng_result_t result;
     sal_deposit_t    deposit;
-    tap_t            readback   [   MODEL_TAPS];
+    tap_t            readback     [   MODEL_TAPS];
     bit              changing;
     bit              was_locked;
+    bit              was_tracking;
+    bit              window_end64;
+    longint          lag;
+    longint          var_shift;
 
     stim = open_file("eng_in.txt", "r");
     golden = open_file("eng_exp.txt", "r");
@@ -462,6 +471,9 @@ module tb_sal_model;
           older = '{i: T2_W'(values[0]), q: T2_W'(values[1])};
           newer = '{i: T2_W'(values[2]), q: T2_W'(values[3])};
           was_locked = channel.engine.st.locked;
+          was_tracking = channel.engine.st.tracking;
+          window_end64 = channel.engine.st.win_count[5:0] == 6'd63;
+          lag = sext(64'(channel.engine.st.eps_mean), EPS_MEAN_W);
           changing = channel.cfg_due && (channel.cfg_next.loop_mode != channel.cfg.loop_mode
               || channel.cfg_next.qam != channel.cfg.qam);
           result = channel.push_pair(older, newer);
@@ -500,6 +512,18 @@ module tb_sal_model;
           if (result.declare && !result.window_end) seen["rotated declare"]++;
           if (was_locked && result.init == INIT_NONE && result.declare) seen["unlock declare"]++;
           if (changing && result.init == INIT_REACQ) seen["mode reacquire"]++;
+          if (result.declare && result.state.tracking) begin
+            note_error($sformatf("engine symbol %0d declares with tracking set", symbols));
+          end
+          if (result.declare && result.init == INIT_NONE && was_tracking && !channel.cfg.auto_reacq
+              && channel.cfg.loop_mode != LOOP_TRK) begin
+            seen["tracking cleared"]++;
+          end
+          if (!result.pi_loop && lag != 0 && result.init == INIT_NONE) seen["trial lag"]++;
+          var_shift = QAM_VAR_SHIFT_MODEL[qam_code(channel.cfg.qam)];
+          if (window_end64 && result.init == INIT_NONE && !result.pwr_stat && var_shift != 0) begin
+            seen["variance shift"]++;
+          end
           if (int'(channel.cfg.qam) > 4) seen["reserved qam"]++;
           symbols++;
         end
