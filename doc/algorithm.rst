@@ -468,26 +468,49 @@ saturated decision error ``e`` and the saturation count ``sat`` of its slot.
 the reserved codes). The grid unit of each constellation is set so that the
 AGC target gives the same mean power, so a denser constellation has a smaller
 grid unit, and the shift brings the decision-error power of every
-constellation to the grid units of 32-QAM within 7%. One set of thresholds then
-serves every constellation, and the clamp keeps every window sum within its
-field. ``locked`` is the value at the start of the symbol, and ``pwr_stat`` is set
-when the mode's lock statistic in 4.6 is the decision-error power (``TRK`` and
-``AUTO``). The hold of 4.4 and the plateau index use ``age`` and
-``acq_windows`` as they are at the start of the symbol.
+constellation to the grid units of 32-QAM within 7%. ``VAR_SHIFT`` is 0, 0, 1,
+2 and 2 for 16-, 32-, 64-, 128- and 256-QAM (0 for the reserved codes), and
+scales the eps variance in the same way (5.3 gives its derivation). One set of
+thresholds then serves every constellation, and the clamp keeps every window
+sum within its field. ``locked`` is the value at the start of the symbol, and
+``pwr_stat`` is set when the mode's lock statistic in 4.6 is the
+decision-error power (``TRK`` and ``AUTO``). The hold of 4.4 and the plateau
+index use ``age`` and ``acq_windows`` as they are at the start of the symbol.
 Updates are applied in the order below, and the state written back is the
 result. Widths are those of the state array in ``sal_pkg``, and no sum can
 overflow its field. ``H`` is ``min(PLATEAU_HORIZON, 4)``.
 
 The rotated-grid statistic slices two trial points, the derotated sample
-``Zd`` of 4.2 turned by +18 and -18 degrees. With ``C = 31164`` and
-``S = 10126`` (``TRIAL_COS`` and ``TRIAL_SIN``, cos and sin of 18 degrees in
-Q15) the four products ``Zd.i * C``, ``Zd.q * S``, ``Zd.i * S`` and
-``Zd.q * C`` serve both points::
+``Zd`` of 4.2 turned by +18 and -18 degrees and, in gain-one form, turned back
+by the mean ``eps`` of the last 64-symbol window. ``eps_mean`` is that mean as
+stored at the end of the window (a 12-bit field of the state, zero after
+initialization), read at the start of the symbol. ``C = 31164`` and
+``S = 10126`` are ``TRIAL_COS`` and ``TRIAL_SIN`` (cos and sin of 18 degrees
+in Q15), and ``KS = 31812`` and ``KC = 97905`` are ``round(S * pi)`` and
+``round(C * pi)``, so that ``round(m * KS, 15)`` is ``m`` radians times ``S``
+for a 16-bit binary angle ``m``. The trial coefficients are a first-order turn
+of the 18-degree pair by ``m``::
 
-    zp.i = sat16(round(Zd.i * C - Zd.q * S, 15))      # +18 degrees
-    zp.q = sat16(round(Zd.i * S + Zd.q * C, 15))
-    zm.i = sat16(round(Zd.i * C + Zd.q * S, 15))      # -18 degrees
-    zm.q = sat16(round(Zd.q * C - Zd.i * S, 15))
+    m    = gain_one ? eps_mean : 0                # loop form of 4.6
+    ds   = round(m * KS, 15)
+    dc   = round(m * KC, 15)
+    cp   = C + ds                                 # 18 degrees - m
+    sp   = S - dc
+    cn   = C - ds                                 # 18 degrees + m
+    sn   = S + dc
+
+    zp.i = sat16(round(Zd.i * cp - Zd.q * sp, 15))    # +18 degrees
+    zp.q = sat16(round(Zd.i * sp + Zd.q * cp, 15))
+    zm.i = sat16(round(Zd.i * cn + Zd.q * sn, 15))    # -18 degrees
+    zm.q = sat16(round(Zd.q * cn - Zd.i * sn, 15))
+
+``gain_one`` is set when the symbol's loop form of 4.6 is gain-one (``ACQ``,
+and ``AUTO_GAIN1`` while ``tracking`` is clear). With ``m = 0`` the points are
+``Zd`` turned by exactly the Q15 pair, as before. ``|m|`` is at most 2048, so
+``cp`` and ``cn`` need 17 bits and every product fits 33 bits. The first-order
+turn is longer than ``Zd`` by ``sqrt(1 + m^2)`` with ``m`` in radians, 1.5% at
+10 degrees, and falls short of the angle by ``m - atan(m)``, 0.1 degree at 10
+degrees.
 
 Each trial point ``zt`` is sliced exactly as in 4.3, corner fold included,
 giving the decision ``Dt``. Its error ``t = sat16(zt - Dt)`` per component and
@@ -511,13 +534,14 @@ in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
 
     if win_count[5:0] == 63:                      # end of a 64-symbol window
         mean     = eps_sum >>> 6
-        var64    = max((eps_sq_sum >> 6) - ((mean * mean) >> 8), 0)
+        var64    = max((eps_sq_sum >> 6) - ((mean * mean) >> 8), 0) << VAR_SHIFT[qam]
         var_sum += var64
         good     = pwr_stat ? (pwr64 <= LOCK_PWR) : (var64 <= LOCK_VAR)
         if not locked:
             lock_run = good ? min(lock_run + 1, 2) : 0
             lock_now = (lock_run == 2)
         seed     = wrap24(eps_sum * 4)            # mean eps as a 24-bit angle
+        eps_mean = sat12(mean)                    # lag for the next window
         trial    = min(trial_pos64, trial_neg64)
         rotated  = trial <= LOCK_PWR and trial < (pwr64 >> 1)
         trial_run = rotated ? min(trial_run + 1, 2) : 0
@@ -547,7 +571,8 @@ in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
     age       = min(age + 1, 4095)
 
     if declare:
-        locked = 0, lock_run = 0, bad_run = 0, trial_run = 0, acq_windows = 0
+        locked = 0, tracking = 0, lock_run = 0, bad_run = 0, trial_run = 0
+        acq_windows = 0
     elif lock_now:
         locked = 1, lock_run = 0, bad_run = 0, acq_windows = 0
         if loop_mode == AUTO:
@@ -559,7 +584,21 @@ in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
 ``pwr_hist[0]`` is the newest completed window. When the integrator is seeded,
 the seed replaces the integrator value that the phase loop of 4.6 produced for
 this symbol, and ``theta`` keeps the value the loop produced. A declaration
-wins over a lock on the same symbol.
+wins over a lock on the same symbol. ``qt`` of the symbol that ends a window
+uses ``eps_mean`` as it was at the start of the symbol, so the new value first
+applies to the next window.
+
+Every declaration clears ``tracking``, whether or not ``auto_reacq`` is set,
+so a declared channel that is not reacquired goes back to the acquisition form
+of its loop (the acquisition gains in ``AUTO``, the gain-one loop in
+``AUTO_GAIN1``). The next lock is then a gear shift again, and in
+``AUTO_GAIN1`` it seeds the integrator from the mean ``eps`` of a gain-one
+window, which carries the frequency offset. Were ``tracking`` left set, the
+seed would come from a window of the PI loop, whose mean ``eps`` is about zero
+because its integrator has taken up the offset, and the frequency estimate
+would be lost at the next lock. The integrator is not changed at the
+declaration. In ``TRK`` the bit does not select the loop, so the loop keeps
+its gains, and ``tracking`` reads zero until the next initialization.
 
 A gain-one loop lags by the per-symbol offset, so the decision error carries a
 standing rotation of up to pi/18 and does not separate a true lock from a
@@ -577,10 +616,17 @@ falls to the level of a lock while the grid's own decision error stays high.
 An unconverged or noisy input slices equally badly at every angle. A 72-degree
 state lies exactly 18 degrees from a quarter turn. The window counts as
 rotated only when the better trial angle has less than half the grid's
-power, so the standing lag of a gain-one lock, which sits about halfway
-between the grid and a trial angle, does not count. The test runs at every
-64-symbol window in every mode, locked or not, and two rotated windows in a
-row declare.
+power. The test runs at every 64-symbol window in every mode, locked or not,
+and two rotated windows in a row declare.
+
+In gain-one form ``Zd`` carries the standing lag of the loop, the mean ``eps``,
+which turns a 72-degree state by up to 10 degrees away from the trial angles
+(9.36 degrees for 130 kHz at 5 Msym/s, with a trial power near 0.53 grid units
+squared, above ``LOCK_PWR``). The trial points are therefore turned back by the
+last window's mean. The lag changes slowly against a 64-symbol window, so the
+previous window's mean serves, and the first-order turn needs no table. A PI
+loop has no standing lag, so ``m`` is zero in PI form. A true lock keeps its
+trial points 18 degrees from the grid whatever the lag.
 
 The plateau rule catches a channel that settles into a false state without
 ever locking. It is armed by symbol count rather than by a power level,
@@ -657,7 +703,79 @@ the symbol that follows it. Other channels are not affected.
 The reset values of the thresholds, the aids and the acquisition gains were set
 on the floating-point model over the acquisition set of the verification
 document. ``LOCK_PWR`` also bounds the trial power of the rotated-grid
-statistic, which has no threshold of its own.
+statistic, which has no threshold of its own. ``LOCK_VAR`` and ``UNLOCK_VAR``
+apply to the eps variance after ``VAR_SHIFT``, so their values are those of
+16- and 32-QAM for every constellation.
+
+``VAR_SHIFT`` was derived on the floating-point model with the gain-one loop
+(``ACQ``), from 64-symbol windows of noise alone (5 Msym/s, 19,000 symbols per
+constellation, 294 or 295 windows each) and of signals that the model holds in
+gain-one form after lock. The eps variance of noise falls with the density of
+the constellation, because a denser grid has a decision nearer in angle to
+any point. After the shift the larger of two noise windows in a row is at
+least 12,416, above ``LOCK_VAR``, so no noise window pair of these runs
+qualifies a lock, and every 256-symbol sum of noise is at least 65,608, above
+``UNLOCK_VAR``, so noise that did lock would be declared. The shift of
+128-QAM is two rather than the one that would just suffice, which brings its
+median variance of noise and of a lock near the figures of the other
+constellations. The figures below are before the shift.
+
+.. list-table:: Eps variance of 64-symbol windows, floating-point model
+   :header-rows: 1
+
+   * - Constellation
+     - Noise, median
+     - Noise, lowest larger of two windows in a row
+     - Noise, lowest 256-symbol sum
+     - Lock, median
+     - ``VAR_SHIFT``
+   * - 16-QAM
+     - 51,099
+     - 33,985
+     - 156,520
+     - 1,590 (22 dB)
+     - 0
+   * - 32-QAM
+     - 31,867
+     - 19,797
+     - 78,890
+     - 980 (25 dB)
+     - 0
+   * - 64-QAM
+     - 20,768
+     - 10,044
+     - 48,913
+     - 714 (28 dB)
+     - 1
+   * - 128-QAM
+     - 11,600
+     - 5,829
+     - 33,461
+     - 776 (29 dB)
+     - 2
+   * - 256-QAM
+     - 7,489
+     - 3,104
+     - 16,402
+     - 715 (24 dB, perfectly equalized)
+     - 2
+
+The lock figures come from echo-free channels at 0 and 20 kHz that the model
+acquires in ``AUTO`` and then runs in gain-one form from 512 symbols after
+lock. 256-QAM does not hold a working lock on the model in gain-one form, so
+its lock figure is that of a perfectly equalized signal with the gain-one loop,
+formed with the slicer and detector of 4.3 and 4.5 in floating point. On such a
+signal the median variance after the shift is 7,034 and 3,176 for 32-QAM at 15
+and 18 dB, 6,650 for 64-QAM at 18 dB, 6,600 for 128-QAM at 21 dB and 2,860 for
+256-QAM at 24 dB, all below ``LOCK_VAR``.
+
+Without the shift, noise on 64-QAM qualified a lock once on the model in 295
+windows, and noise on 128- and 256-QAM locked within 320 symbols. With the
+shift, no noise run of 16,000 symbols locks in ``ACQ`` or ``AUTO_GAIN1`` on any
+constellation, and the held locks of 16- to 64-QAM and of 128-QAM at 29 dB are
+never declared. 128-QAM at 21 dB and 256-QAM held in gain-one form are declared
+by the unlock rule. Their symbol error rate in gain-one form was 0.41 and above
+0.7, so the model's gain-one loop did not hold a working lock on them.
 
 6 Initialization
 ================
@@ -689,7 +807,7 @@ is the first symbol processed with the initial context.
    * - window statistics, ``win_count``, ``lock_run``, ``bad_run``, ``acq_windows``
      - zero
      - zero
-   * - ``trial_pos64``, ``trial_neg64``, ``trial_run``
+   * - ``trial_pos64``, ``trial_neg64``, ``trial_run``, ``eps_mean``
      - zero
      - zero
    * - ``pwr_hist``

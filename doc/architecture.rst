@@ -317,10 +317,11 @@ The phasor CORDIC starts from ``theta`` in the slot header at slot start and
 runs in the shadow of the filter. When ``Z`` arrives it is derotated, sliced,
 and in parallel the rotated decision and beta form the flags and gated error
 while the detector product and the vectoring CORDIC form ``eps``. Beside the
-slicer, two trial slicers take ``Zd`` turned by +18 and -18 degrees, from four
-products shared by both points, and form the trial powers of the rotated-grid
-statistic. The phase loop and lock detector then produce the next state, and
-the symbol retires.
+slicer, two trial slicers take ``Zd`` turned by +18 and -18 degrees, less the
+gain-one lag, and form the trial powers of the rotated-grid statistic. Their
+four coefficients are formed from the lag in the state while the filter runs,
+so ``Zd`` meets eight products and the trial latency is unchanged. The phase
+loop and lock detector then produce the next state, and the symbol retires.
 
 Every choice that depends only on the channel's state and configuration is
 made at slot start and carried in the slot header: the loop form and its
@@ -334,7 +335,8 @@ two of the spare cycles before the pending update is needed, so the retire
 latency of 27 cycles and the turnaround of 33 are unchanged. The state array
 grew by 102 bits per channel for ``pwr_hist`` and ``age``, and by 58 bits more
 for the rotated-grid statistic (``trial_pos64`` and ``trial_neg64`` of 28 bits
-each and the 2-bit ``trial_run``).
+each and the 2-bit ``trial_run``), and by 12 bits more for the gain-one lag
+(``eps_mean``).
 
 9 Egress
 ========

@@ -212,18 +212,23 @@ the README.
        squared, above ``LOCK_PWR``), and the eps-variance unlock rule accepts
        it.
      - medium
-     - None yet. Turning the trial points back by the last window's mean
-       ``eps`` in gain-one form is proposed.
-     - none (known issue)
+     - In gain-one form the trial points are turned back by the last
+       64-symbol window's mean ``eps``, held in a 12-bit state field, with a
+       first-order turn of the trial coefficients that is formed from the
+       state before ``Zd`` arrives.
+     - ``top_acq_lag72``, ``sal_engine``
    * - 24
      - Noise on a 128- or 256-QAM channel in ``ACQ`` or ``AUTO_GAIN1`` gives
        a 64-symbol eps variance of about 8,700 and 5,050, below ``LOCK_VAR``,
        so the channel locks, and ``var_sum`` of 20,000 to 35,000 never
        reaches ``UNLOCK_VAR``. No rule declares it.
      - high
-     - None yet. Scaling the eps-variance thresholds by constellation, as
-       ``PWR_SHIFT`` scales the power, is proposed.
-     - none (known issue)
+     - The eps variance is shifted left by ``VAR_SHIFT`` (1 for 64-QAM, 2 for
+       128- and 256-QAM, 0 otherwise) before both variance rules, so one pair
+       of ``LOCK_VAR`` and ``UNLOCK_VAR`` serves every constellation. On the
+       floating-point model the larger of two noise windows in a row is then
+       at least 12,416 and every 256-symbol sum of noise at least 65,608.
+     - ``top_noise_hiqam``
    * - 25
      - With ``auto_reacq`` clear, a declaration in ``AUTO_GAIN1`` leaves
        ``tracking`` set, and the next lock seeds the integrator with the mean
@@ -231,9 +236,11 @@ the README.
        estimate of 9.36 degrees per symbol at 130 kHz, which the tracking
        gains cannot pull back.
      - medium
-     - None yet. Seeding only at the gear shift, or clearing ``tracking`` at
-       every declaration, is proposed.
-     - none (known issue)
+     - Every declaration returns ``tracking`` to its initial value, so a
+       declared channel that is not reacquired runs the acquisition form of
+       its loop, and its next lock seeds the integrator from a gain-one
+       window.
+     - ``top_declare_gain1``
    * - 26
      - A 72-degree state entered before the equalizer converges, or during the
        hold, is left to the plateau rule, whose first declaration comes at

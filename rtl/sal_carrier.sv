@@ -89,17 +89,18 @@ module sal_carrier
   // The pending update fields carry the step size and leak chosen at slot
   // start, and the gated error and flags are filled in later.
   typedef struct packed {
-    chan_t       channel;
-    gen_t        gen;
-    qam_e        qam;
-    loop_mode_e  loop_mode;
-    logic [3:0]  power_shift;
-    logic        pi_mode;
-    logic        power_statistic;
-    logic        plateau_armed;
-    logic [3:0]  loop_kp;
-    logic [4:0]  loop_ki;
-    chan_state_t state;
+    chan_t                  channel;
+    gen_t                   gen;
+    qam_e                   qam;
+    loop_mode_e             loop_mode;
+    logic [3:0]             power_shift;
+    logic [VAR_SHIFT_W-1:0] variance_shift;
+    logic                   pi_mode;
+    logic                   power_statistic;
+    logic                   plateau_armed;
+    logic [3:0]             loop_kp;
+    logic [4:0]             loop_ki;
+    chan_state_t            state;
   } header_t;
 
   typedef struct packed {
@@ -124,12 +125,13 @@ module sal_carrier
   // ==========================================================================
   // AUTO runs its PI loop on the acquisition gains until it tracks, and
   // AUTO_GAIN1 runs the gain-one loop until then.
-  loop_mode_e       slot_mode;
-  logic             acquisition_gains;
-  logic             slot_pi_mode;
-  logic             slot_power_statistic;
-  logic             slot_hold;
-  logic       [3:0] slot_power_shift;
+  loop_mode_e                   slot_mode;
+  logic                         acquisition_gains;
+  logic                         slot_pi_mode;
+  logic                         slot_power_statistic;
+  logic                         slot_hold;
+  logic       [            3:0] slot_power_shift;
+  logic       [VAR_SHIFT_W-1:0] slot_variance_shift;
 
   assign slot_mode = slot.ctl.cfg.loop_mode;
   assign acquisition_gains = slot_mode == LOOP_AUTO && !slot.state.tracking;
@@ -138,12 +140,14 @@ module sal_carrier
   assign slot_power_statistic = slot_mode == LOOP_TRK || slot_mode == LOOP_AUTO;
   assign slot_hold = slot.state.age < cfg.glb.eq_hold;
 
-  // Codes above 256-QAM take the 16-QAM shift, as they slice as 16-QAM
+  // Codes above 256-QAM take the 16-QAM shifts, as they slice as 16-QAM
   always_comb begin
-    slot_power_shift = QAM_PWR_SHIFT[QAM16];
+    slot_power_shift    = QAM_PWR_SHIFT[QAM16];
+    slot_variance_shift = QAM_VAR_SHIFT[QAM16];
     for (int unsigned code = 0; code < $size(QAM_PWR_SHIFT); code++) begin
       if (slot.ctl.cfg.qam == qam_e'(code)) begin
-        slot_power_shift = QAM_PWR_SHIFT[code];
+        slot_power_shift    = QAM_PWR_SHIFT[code];
+        slot_variance_shift = QAM_VAR_SHIFT[code];
       end
     end
   end
@@ -178,6 +182,7 @@ module sal_carrier
     header_in.qam              = slot.ctl.cfg.qam;
     header_in.loop_mode        = slot_mode;
     header_in.power_shift      = slot_power_shift;
+    header_in.variance_shift   = slot_variance_shift;
     header_in.pi_mode          = slot_pi_mode;
     header_in.power_statistic  = slot_power_statistic;
     header_in.plateau_armed    = slot_plateau_armed;
@@ -271,21 +276,24 @@ module sal_carrier
   // ==========================================================================
   // Each read selects among the written entries only, so an index outside
   // the ring never reaches the datapath.
-  header_index_t       update_index;
-  header_index_t       retire_index;
-  qam_e                slice_qam;
-  qam_e                slice_qam_q;
-  logic          [3:0] power_shift;
-  logic          [3:0] power_shift_q;
-  chan_state_t         update_state;
-  loop_mode_e          update_loop_mode;
-  logic                update_pi_mode;
-  logic                update_power_statistic;
-  logic                update_plateau_armed;
-  logic          [3:0] update_loop_kp;
-  logic          [4:0] update_loop_ki;
-  chan_t               retire_channel;
-  gen_t                retire_gen;
+  header_index_t                   update_index;
+  header_index_t                   retire_index;
+  qam_e                            slice_qam;
+  qam_e                            slice_qam_q;
+  logic          [            3:0] power_shift;
+  logic          [            3:0] power_shift_q;
+  logic signed   [ EPS_MEAN_W-1:0] trial_lag;
+  logic signed   [ EPS_MEAN_W-1:0] trial_lag_q;
+  chan_state_t                     update_state;
+  loop_mode_e                      update_loop_mode;
+  logic                            update_pi_mode;
+  logic                            update_power_statistic;
+  logic                            update_plateau_armed;
+  logic          [VAR_SHIFT_W-1:0] update_variance_shift;
+  logic          [            3:0] update_loop_kp;
+  logic          [            4:0] update_loop_ki;
+  chan_t                           retire_channel;
+  gen_t                            retire_gen;
 
   assign update_index = stage_index[UPDATE_STAGE];
   assign retire_index = stage_index[RETIRE_STAGE];
@@ -318,12 +326,28 @@ module sal_carrier
     power_shift_q <= power_shift;
   end
 
+  // The gain-one lag is read three cycles ahead of the trial slicer, which
+  // forms its coefficients before Zd arrives
+  always_comb begin
+    trial_lag = header_ring[0].pi_mode ? '0 : header_ring[0].state.eps_mean;
+    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
+      if (stage_index[SLICE_STAGE-3] == header_index_t'(entry)) begin
+        trial_lag = header_ring[entry].pi_mode ? '0 : header_ring[entry].state.eps_mean;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    trial_lag_q <= trial_lag;
+  end
+
   always_comb begin
     update_state           = header_ring[0].state;
     update_loop_mode       = header_ring[0].loop_mode;
     update_pi_mode         = header_ring[0].pi_mode;
     update_power_statistic = header_ring[0].power_statistic;
     update_plateau_armed   = header_ring[0].plateau_armed;
+    update_variance_shift  = header_ring[0].variance_shift;
     update_loop_kp         = header_ring[0].loop_kp;
     update_loop_ki         = header_ring[0].loop_ki;
     for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
@@ -333,6 +357,7 @@ module sal_carrier
         update_pi_mode         = header_ring[entry].pi_mode;
         update_power_statistic = header_ring[entry].power_statistic;
         update_plateau_armed   = header_ring[entry].plateau_armed;
+        update_variance_shift  = header_ring[entry].variance_shift;
         update_loop_kp         = header_ring[entry].loop_kp;
         update_loop_ki         = header_ring[entry].loop_ki;
       end
@@ -387,6 +412,7 @@ module sal_carrier
   ) u_trial_slicer (
       .clk        (clk),
       .rst_n      (rst_n),
+      .lag        (trial_lag_q),
       .qam        (slice_qam_q),
       .zd         (zd_q),
       .power_shift(power_shift_q),
@@ -472,6 +498,7 @@ module sal_carrier
       .pi_mode        (update_pi_mode),
       .power_statistic(update_power_statistic),
       .plateau_armed  (update_plateau_armed),
+      .variance_shift (update_variance_shift),
       .loop_kp        (update_loop_kp),
       .loop_ki        (update_loop_ki),
       .phi            (phi),
@@ -637,7 +664,12 @@ module sal_carrier
 
   tracking_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && check_start.tracking |-> next_state.tracking);
+                   stage_valid[RETIRE_STAGE] && check_start.tracking && !declare
+                   |-> next_state.tracking);
+
+  tracking_cleared_by_declaration :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && declare |-> !next_state.tracking);
 
   tracking_set_by_automatic_lock :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,6 +18,7 @@ module sal_lock_detector
     input  logic                          pi_mode,
     input  logic                          power_statistic,
     input  logic                          plateau_armed,
+    input  logic        [VAR_SHIFT_W-1:0] variance_shift,
     input  logic        [            3:0] loop_kp,
     input  logic        [            4:0] loop_ki,
     input  angle_t                        phi,
@@ -49,6 +50,7 @@ module sal_lock_detector
   localparam int unsigned FLAG_SUM_W = $bits(state.flag_sum);
   localparam int unsigned RUN_W = $bits(state.lock_run);
   localparam int unsigned ACQ_W = $bits(state.acq_windows);
+  localparam int unsigned LOCK_VAR_W = $bits(thresholds.lock_var);
   localparam int unsigned SHORT_WINDOW_W = 6;
 
   localparam int unsigned SQUARE_W = 2 * ANGLE_W;
@@ -66,26 +68,44 @@ module sal_lock_detector
   localparam logic [HISTORY_INDEX_W-1:0] HISTORY_LAST = HISTORY_INDEX_W'(PWR_HIST_DEPTH - 1);
   localparam logic [SAT_SUM_W-1:0] SAT_SUM_MAX = '1;
   localparam logic signed [FIX_BASE_W-1:0] QUARTER_TURN = FIX_BASE_W'(1) <<< (ANGLE_W - 2);
+  localparam logic signed [EPS_MEAN_W-1:0] EPS_MEAN_MAX = {1'b0, {(EPS_MEAN_W - 1) {1'b1}}};
+  localparam logic signed [EPS_MEAN_W-1:0] EPS_MEAN_MIN = {1'b1, {(EPS_MEAN_W - 1) {1'b0}}};
 
   typedef logic signed [MARGIN_W-1:0] margin_t;
   typedef logic [PWR_HIST_DEPTH-1:0][WINDOW_PWR_W-1:0] history_t;
 
   // State fields carried unchanged to the rules
   typedef struct packed {
-    cplx_t            pend_err;
-    logic [1:0]       pend_flags;
-    logic [4:0]       pend_mu;
-    logic [3:0]       pend_leak;
-    logic             locked;
-    logic             tracking;
-    logic [7:0]       win_count;
-    logic [VAR_W-1:0] var_sum;
-    history_t         pwr_hist;
-    logic [RUN_W-1:0] lock_run;
-    logic [RUN_W-1:0] bad_run;
-    logic [RUN_W-1:0] trial_run;
-    logic [ACQ_W-1:0] acq_windows;
+    cplx_t                        pend_err;
+    logic [1:0]                   pend_flags;
+    logic [4:0]                   pend_mu;
+    logic [3:0]                   pend_leak;
+    logic                         locked;
+    logic                         tracking;
+    logic [7:0]                   win_count;
+    logic [VAR_W-1:0]             var_sum;
+    history_t                     pwr_hist;
+    logic [RUN_W-1:0]             lock_run;
+    logic [RUN_W-1:0]             bad_run;
+    logic [RUN_W-1:0]             trial_run;
+    logic [ACQ_W-1:0]             acq_windows;
+    logic signed [EPS_MEAN_W-1:0] eps_mean;
   } carried_t;
+
+  function automatic logic [RUN_W-1:0] run_step(input logic [RUN_W-1:0] run);
+    return (run >= RUN_FULL) ? RUN_FULL : run + 1'b1;
+  endfunction
+
+  function automatic logic signed [EPS_MEAN_W-1:0] saturate_mean(
+      input logic signed [MEAN_W-1:0] value);
+    if (value > MEAN_W'(EPS_MEAN_MAX)) begin
+      return EPS_MEAN_MAX;
+    end
+    if (value < MEAN_W'(EPS_MEAN_MIN)) begin
+      return EPS_MEAN_MIN;
+    end
+    return value[EPS_MEAN_W-1:0];
+  endfunction
 
   // ==========================================================================
   // Phase loop
@@ -165,6 +185,8 @@ module sal_lock_detector
   logic        [   SAT_SUM_W-1:0] sat_sum_new;
   logic        [       ACQ_W-1:0] acq_windows_new;
   logic signed [         VAR_W:0] var_room;
+  logic        [  LOCK_VAR_W-1:0] lock_limit_1_q;
+  logic        [ VAR_SHIFT_W-1:0] variance_shift_1_q;
 
   assign sat_sum_new = sat_sum_wide[SAT_SUM_W] ? SAT_SUM_MAX : sat_sum_wide[SAT_SUM_W-1:0];
   assign acq_windows_new = (state.acq_windows == ACQ_MAX) ? ACQ_MAX : state.acq_windows + 1'b1;
@@ -186,6 +208,7 @@ module sal_lock_detector
     carried.bad_run     = state.bad_run;
     carried.trial_run   = state.trial_run;
     carried.acq_windows = state.acq_windows;
+    carried.eps_mean    = state.eps_mean;
   end
 
   always_ff @(posedge clk) begin
@@ -209,7 +232,9 @@ module sal_lock_detector
     acq_windows_1_q     <= acq_windows_new;
     age_1_q             <= age_new;
     plateau_limit_1_q   <= plateau_reference - plateau_reference_shifted;
-    var_room_1_q        <= var_room;
+    var_room_1_q        <= var_room >>> variance_shift;
+    lock_limit_1_q      <= thresholds.lock_var >> variance_shift;
+    variance_shift_1_q  <= variance_shift;
     state_1_q           <= carried;
   end
 
@@ -218,7 +243,9 @@ module sal_lock_detector
   // ==========================================================================
   // The variance compares are moved ahead of the mean square: A - B <= LOCK_VAR
   // is tested as ((S - 64 LOCK_VAR) >> 6) - B <= 0, where A = S >> 6, and the
-  // unlock compare the same way against UNLOCK_VAR - var_sum.
+  // unlock compare the same way against UNLOCK_VAR - var_sum. The shifted
+  // variance (A - B) << k is compared by moving the shift to the limits, as
+  // x << k <= L exactly when x <= L >> k for x >= 0.
   logic signed [                 MEAN_W-1:0] mean;
   logic signed [FIX_BASE_W+SQUARE_SHIFT-1:0] square_fix;
   margin_t                                   eps_sq_sum_term;
@@ -237,7 +264,7 @@ module sal_lock_detector
   // Each sum is written out in full so that it maps to one carry-save tree
   assign eps_sq_sum_wide = eps_sq_sum_term + square_term + fix_term;
   assign lock_margin = eps_sq_sum_term + square_term + fix_term
-                       - (MARGIN_W'(thresholds.lock_var) <<< VARIANCE_SHIFT);
+                       - (MARGIN_W'(lock_limit_1_q) <<< VARIANCE_SHIFT);
   assign unlock_margin = eps_sq_sum_term + square_term + fix_term
                          - (MARGIN_W'(var_room_1_q) <<< VARIANCE_SHIFT);
 
@@ -261,6 +288,8 @@ module sal_lock_detector
   logic                           power_statistic_2_q;
   logic                           auto_mode_2_q;
   logic                           seed_allowed_2_q;
+  logic        [ VAR_SHIFT_W-1:0] variance_shift_2_q;
+  logic signed [  EPS_MEAN_W-1:0] eps_mean_2_q;
   logic signed [    SQUARE_W-1:0] mean_square_2_q;
   logic        [    EPS_SQ_W-1:0] eps_sq_sum_2_q;
   margin_t                        lock_margin_2_q;
@@ -289,6 +318,8 @@ module sal_lock_detector
     power_statistic_2_q   <= power_statistic_1_q;
     auto_mode_2_q         <= auto_mode_1_q;
     seed_allowed_2_q      <= seed_allowed_1_q;
+    variance_shift_2_q    <= variance_shift_1_q;
+    eps_mean_2_q          <= saturate_mean(mean);
     mean_square_2_q       <= mean * mean;
     eps_sq_sum_2_q        <= eps_sq_sum_wide[EPS_SQ_W-1:0];
     lock_margin_2_q       <= lock_margin;
@@ -324,6 +355,7 @@ module sal_lock_detector
   margin_t             lock_excess;
   margin_t             unlock_excess;
   logic    [VAR_W-1:0] var64;
+  logic    [VAR_W-1:0] var64_scaled;
   logic                good_variance;
   logic                bad_variance;
   logic                good;
@@ -337,6 +369,7 @@ module sal_lock_detector
   assign mean_term = MARGIN_W'(mean_square_2_q >>> SQUARE_SHIFT);
   assign variance_difference = (MARGIN_W'(eps_sq_sum_2_q) >>> VARIANCE_SHIFT) - mean_term;
   assign var64 = variance_difference[MARGIN_W-1] ? '0 : variance_difference[VAR_W-1:0];
+  assign var64_scaled = var64 << variance_shift_2_q;
   assign lock_excess = (lock_margin_2_q >>> VARIANCE_SHIFT) - mean_term;
   assign unlock_excess = (unlock_margin_2_q >>> VARIANCE_SHIFT) - mean_term;
   assign good_variance = lock_excess <= 0;
@@ -347,9 +380,6 @@ module sal_lock_detector
                                 : plateau_2_q;
 
   // Run counters, saturating at two
-  logic [RUN_W-1:0] lock_run_step;
-  logic [RUN_W-1:0] bad_run_step;
-  logic [RUN_W-1:0] trial_run_step;
   logic [RUN_W-1:0] trial_run;
   logic             timed_out;
   logic             window_declare;
@@ -361,21 +391,19 @@ module sal_lock_detector
   logic [ACQ_W-1:0] acq_windows;
   logic [VAR_W-1:0] var_sum;
 
-  assign lock_run_step = (state_2_q.lock_run >= RUN_FULL) ? RUN_FULL : state_2_q.lock_run + 1'b1;
-  assign bad_run_step = (state_2_q.bad_run >= RUN_FULL) ? RUN_FULL : state_2_q.bad_run + 1'b1;
-  assign trial_run_step = (state_2_q.trial_run >= RUN_FULL) ? RUN_FULL : state_2_q.trial_run + 1'b1;
-
-  assign lock_run = !(window_short_2_q && !state_2_q.locked) ? state_2_q.lock_run
-                  : good ? lock_run_step : '0;
+  assign lock_run = !(window_short_2_q && !state_2_q.locked) ? state_2_q.lock_run : good ? run_step(
+      state_2_q.lock_run
+  ) : '0;
   assign lock_now = window_short_2_q && !state_2_q.locked && (lock_run == RUN_FULL);
 
-  assign bad_run = !window_long_2_q ? state_2_q.bad_run : bad ? bad_run_step : '0;
+  assign bad_run = !window_long_2_q ? state_2_q.bad_run : bad ? run_step(state_2_q.bad_run) : '0;
   assign timed_out = !state_2_q.locked && acq_timeout_2_q;
   assign window_declare = window_long_2_q && ((bad_run == RUN_FULL) || sat_bad_2_q || timed_out);
 
   // The rotated-grid run counts 64-symbol windows in every mode, locked or not
-  assign trial_run = !window_short_2_q ? state_2_q.trial_run
-                   : rotated_grid_2_q ? trial_run_step : '0;
+  assign trial_run = !window_short_2_q ? state_2_q.trial_run : rotated_grid_2_q ? run_step(
+      state_2_q.trial_run
+  ) : '0;
   assign trial_declare = window_short_2_q && (trial_run == RUN_FULL);
   assign declare = window_declare || trial_declare;
 
@@ -390,7 +418,7 @@ module sal_lock_detector
                      : (window_long_2_q && !state_2_q.locked) ? acq_windows_2_q
                      : state_2_q.acq_windows;
   assign var_sum = window_long_2_q ? '0
-                 : window_short_2_q ? state_2_q.var_sum + var64
+                 : window_short_2_q ? state_2_q.var_sum + var64_scaled
                  : state_2_q.var_sum;
 
   // ==========================================================================
@@ -410,7 +438,7 @@ module sal_lock_detector
     next_state.pend_mu     = state_2_q.pend_mu;
     next_state.pend_leak   = state_2_q.pend_leak;
     next_state.locked      = !declare && (lock_now || state_2_q.locked);
-    next_state.tracking    = start_tracking || state_2_q.tracking;
+    next_state.tracking    = !declare && (start_tracking || state_2_q.tracking);
     next_state.win_count   = state_2_q.win_count + 1'b1;
     next_state.eps_sum     = window_short_2_q ? '0 : eps_sum_2_q;
     next_state.eps_sq_sum  = window_short_2_q ? '0 : eps_sq_sum_2_q;
@@ -427,6 +455,7 @@ module sal_lock_detector
     next_state.bad_run     = bad_run_final;
     next_state.trial_run   = trial_run_final;
     next_state.acq_windows = acq_windows;
+    next_state.eps_mean    = window_short_2_q ? eps_mean_2_q : state_2_q.eps_mean;
   end
 
   assign window_end   = window_long_2_q;
@@ -485,6 +514,44 @@ module sal_lock_detector
 
   declare_only_at_window_end :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q[2] && declare |-> window_short_2_q);
+
+  // Gain-one lag, declaration and scaled variance
+  localparam int unsigned VAR_SHIFT_MAX = 2;
+
+  longint eps_mean_expected;
+
+  assign eps_mean_expected = (longint'(eps_sum_2_q) >>> MEAN_SHIFT) > longint'(EPS_MEAN_MAX)
+                           ? longint'(EPS_MEAN_MAX)
+                           : (longint'(eps_sum_2_q) >>> MEAN_SHIFT) < longint'(EPS_MEAN_MIN)
+                           ? longint'(EPS_MEAN_MIN)
+                           : longint'(eps_sum_2_q) >>> MEAN_SHIFT;
+
+  eps_mean_only_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_q[2] && !window_short_2_q |-> next_state.eps_mean == state_2_q.eps_mean);
+
+  eps_mean_is_window_mean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_q[2] && window_short_2_q
+                   |-> longint'(next_state.eps_mean) == eps_mean_expected);
+
+  declare_clears_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_q[2] && declare |-> !next_state.tracking);
+
+  variance_shift_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid |-> variance_shift <= VAR_SHIFT_W'(VAR_SHIFT_MAX));
+
+  scaled_variance_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_q[2] |-> (var64_scaled >> variance_shift_2_q) == var64);
+
+  var_sum_no_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_q[2] && window_short_2_q && !window_long_2_q
+                   |-> (VAR_W + 1)'(state_2_q.var_sum) + (VAR_W + 1)'(var64_scaled)
+                       == (VAR_W + 1)'(next_state.var_sum));
 `endif
 
 endmodule

@@ -61,6 +61,7 @@ package sal_pkg;
   localparam int unsigned PWR256_W = 30;
   localparam int unsigned PWR_HIST_DEPTH = 4;
   localparam int unsigned AGE_W = 12;
+  localparam int unsigned EPS_MEAN_W = 12;
   localparam int unsigned AID_COUNT_W = 12;
 
   // --------------------------------------------------------------------------
@@ -85,6 +86,10 @@ package sal_pkg;
   // Rotated-grid trial points at +-18 degrees, Q15
   localparam logic signed [15:0] TRIAL_COS = 16'sd31164;
   localparam logic signed [15:0] TRIAL_SIN = 16'sd10126;
+
+  // Trial constants times pi, for the first-order turn by the gain-one lag
+  localparam logic [16:0] TRIAL_SIN_PI = 17'd31812;
+  localparam logic [16:0] TRIAL_COS_PI = 17'd97905;
 
   typedef logic [ANGLE_W-1:0] angle_t;
   localparam angle_t [CORDIC_STAGES-1:0] CORDIC_ATAN = '{
@@ -148,6 +153,10 @@ package sal_pkg;
   // Decision-error power shift per constellation, to 32-QAM grid units
   localparam int unsigned ERR_POWER_W = 21;
   localparam logic [3:0] QAM_PWR_SHIFT[5] = '{4'd11, 4'd10, 4'd9, 4'd8, 4'd7};
+
+  // Eps-variance shift per constellation, to the scale of 16- and 32-QAM
+  localparam int unsigned VAR_SHIFT_W = 2;
+  localparam logic [VAR_SHIFT_W-1:0] QAM_VAR_SHIFT[5] = '{2'd0, 2'd0, 2'd1, 2'd2, 2'd2};
 
   // --------------------------------------------------------------------------
   // Data types
@@ -320,6 +329,7 @@ package sal_pkg;
     logic [1:0]                              bad_run;
     logic [1:0]                              trial_run;
     logic [7:0]                              acq_windows;
+    logic signed [EPS_MEAN_W-1:0]            eps_mean;
   } chan_state_t;
 
   // Slot header handed from the context manager to the engine and carrier

@@ -7,16 +7,18 @@ module sal_trial_slicer
 #(
     parameter int unsigned POWER_W = ERR_POWER_W
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // Cycle -2: gain-one lag, zero in PI form
+    input  logic signed [EPS_MEAN_W-1:0] lag,
     // Cycle 0
-    input  qam_e                qam,
-    input  cplx_t               zd,
+    input  qam_e                         qam,
+    input  cplx_t                        zd,
     // Cycle 7
-    input  logic  [        3:0] power_shift,
-    // Cycle 8, registered: decision-error power of Z' turned by +18 and -18 degrees
-    output logic  [POWER_W-1:0] power_pos,
-    output logic  [POWER_W-1:0] power_neg
+    input  logic        [           3:0] power_shift,
+    // Cycle 8, registered: decision-error power of Z' turned by +-18 degrees less the lag
+    output logic        [   POWER_W-1:0] power_pos,
+    output logic        [   POWER_W-1:0] power_neg
 );
 
   // --------------------------------------------------------------------------
@@ -28,7 +30,10 @@ module sal_trial_slicer
   localparam int unsigned SLICER_LATENCY = 2;
 
   localparam int unsigned TRIAL_W = $bits(TRIAL_COS);
-  localparam int unsigned PRODUCT_W = Z_W + TRIAL_W;
+  localparam int unsigned TRIAL_PI_W = $bits(TRIAL_COS_PI);
+  localparam int unsigned COEF_W = TRIAL_W + 1;
+  localparam int unsigned LAG_PRODUCT_W = EPS_MEAN_W + TRIAL_PI_W + 1;
+  localparam int unsigned PRODUCT_W = Z_W + COEF_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned ROTATE_SHIFT = TRIAL_W - 1;
   localparam int unsigned ERROR_FULL_W = Z_W + 1;
@@ -41,13 +46,27 @@ module sal_trial_slicer
   localparam logic signed [ERR_W-1:0] ERROR_MIN = {1'b1, {(ERR_W - 1) {1'b0}}};
   localparam logic [POWER_W-1:0] POWER_MAX = '1;
 
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [LAG_PRODUCT_W-1:0] lag_product_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ERROR_FULL_W-1:0] error_full_t;
 
+  typedef struct packed {
+    coef_t cos_pos;
+    coef_t sin_pos;
+    coef_t cos_neg;
+    coef_t sin_neg;
+  } coef_set_t;
+
   if (POWER_W >= SQUARE_W) begin : g_width_check
     $error("sal_trial_slicer: POWER_W %0d must be below %0d", POWER_W, SQUARE_W);
   end
+
+  // round(product, 15) as a floor shift plus the rounding bit
+  function automatic coef_t round_lag(input lag_product_t product);
+    return coef_t'(product >>> ROTATE_SHIFT) + coef_t'({1'b0, product[ROTATE_SHIFT-1]});
+  endfunction
 
   function automatic logic signed [Z_W-1:0] round_rotated(input sum_t sum);
     sum_t rounded;
@@ -68,20 +87,53 @@ module sal_trial_slicer
   endfunction
 
   // ==========================================================================
-  // Cycle 0: constant products, shared by both trial points
+  // Cycles -2 and -1: trial coefficients turned back by the lag
   // ==========================================================================
-  product_t i_cos_q;
-  product_t q_sin_q;
-  product_t i_sin_q;
-  product_t q_cos_q;
+  lag_product_t lag_sin_q;
+  lag_product_t lag_cos_q;
+
+  always_ff @(posedge clk) begin
+    lag_sin_q <= lag * $signed({1'b0, TRIAL_SIN_PI});
+    lag_cos_q <= lag * $signed({1'b0, TRIAL_COS_PI});
+  end
+
+  coef_t     delta_cos;
+  coef_t     delta_sin;
+  coef_set_t coef_q;
+
+  assign delta_cos = round_lag(lag_sin_q);
+  assign delta_sin = round_lag(lag_cos_q);
+
+  always_ff @(posedge clk) begin
+    coef_q.cos_pos <= COEF_W'(TRIAL_COS) + delta_cos;
+    coef_q.sin_pos <= COEF_W'(TRIAL_SIN) - delta_sin;
+    coef_q.cos_neg <= COEF_W'(TRIAL_COS) - delta_cos;
+    coef_q.sin_neg <= COEF_W'(TRIAL_SIN) + delta_sin;
+  end
+
+  // ==========================================================================
+  // Cycle 0: products
+  // ==========================================================================
+  product_t i_cos_pos_q;
+  product_t q_sin_pos_q;
+  product_t i_sin_pos_q;
+  product_t q_cos_pos_q;
+  product_t i_cos_neg_q;
+  product_t q_sin_neg_q;
+  product_t i_sin_neg_q;
+  product_t q_cos_neg_q;
   qam_e     qam_1_q;
 
   always_ff @(posedge clk) begin
-    i_cos_q <= zd.i * TRIAL_COS;
-    q_sin_q <= zd.q * TRIAL_SIN;
-    i_sin_q <= zd.i * TRIAL_SIN;
-    q_cos_q <= zd.q * TRIAL_COS;
-    qam_1_q <= qam;
+    i_cos_pos_q <= zd.i * coef_q.cos_pos;
+    q_sin_pos_q <= zd.q * coef_q.sin_pos;
+    i_sin_pos_q <= zd.i * coef_q.sin_pos;
+    q_cos_pos_q <= zd.q * coef_q.cos_pos;
+    i_cos_neg_q <= zd.i * coef_q.cos_neg;
+    q_sin_neg_q <= zd.q * coef_q.sin_neg;
+    i_sin_neg_q <= zd.i * coef_q.sin_neg;
+    q_cos_neg_q <= zd.q * coef_q.cos_neg;
+    qam_1_q     <= qam;
   end
 
   // ==========================================================================
@@ -91,10 +143,10 @@ module sal_trial_slicer
   qam_e                   qam_2_q;
 
   always_ff @(posedge clk) begin
-    point_q[TRIAL_POS].i <= round_rotated(SUM_W'(i_cos_q) - SUM_W'(q_sin_q));
-    point_q[TRIAL_POS].q <= round_rotated(SUM_W'(i_sin_q) + SUM_W'(q_cos_q));
-    point_q[TRIAL_NEG].i <= round_rotated(SUM_W'(i_cos_q) + SUM_W'(q_sin_q));
-    point_q[TRIAL_NEG].q <= round_rotated(SUM_W'(q_cos_q) - SUM_W'(i_sin_q));
+    point_q[TRIAL_POS].i <= round_rotated(SUM_W'(i_cos_pos_q) - SUM_W'(q_sin_pos_q));
+    point_q[TRIAL_POS].q <= round_rotated(SUM_W'(i_sin_pos_q) + SUM_W'(q_cos_pos_q));
+    point_q[TRIAL_NEG].i <= round_rotated(SUM_W'(i_cos_neg_q) + SUM_W'(q_sin_neg_q));
+    point_q[TRIAL_NEG].q <= round_rotated(SUM_W'(q_cos_neg_q) - SUM_W'(i_sin_neg_q));
     qam_2_q              <= qam_1_q;
   end
 
@@ -173,44 +225,80 @@ module sal_trial_slicer
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // A turn keeps the magnitude of Z' within the rounding of the constants and
-  // of the result, unless a component of a trial point saturates.
+  // A turn scales the squared magnitude of Z' by the squared magnitude of its
+  // coefficient pair, within the rounding of the result, unless a component
+  // of a trial point saturates. The lag is at most 2048, so each coefficient
+  // stays within 2048 pi sin and cos of 18 degrees of its constant.
   localparam longint MAGNITUDE_SLACK = 64'd1 << 17;
+  localparam int unsigned GAIN_SHIFT = 2 * ROTATE_SHIFT;
+  localparam longint DELTA_COS_MAX = 64'd1989;
+  localparam longint DELTA_SIN_MAX = 64'd6120;
 
-  cplx_t  [2:1] zd_q;
-  longint       magnitude_in;
-  longint       magnitude_pos;
-  longint       magnitude_neg;
-  logic         saturated_pos;
-  logic         saturated_neg;
+  cplx_t     [2:1] zd_q;
+  coef_set_t [2:1] coef_hold_q;
+  longint          magnitude_in;
+  longint          magnitude_pos;
+  longint          magnitude_neg;
+  longint          expected_pos;
+  longint          expected_neg;
+  logic            saturated_pos;
+  logic            saturated_neg;
 
   always_ff @(posedge clk) begin
-    zd_q <= {zd_q[1], zd};
+    zd_q        <= {zd_q[1], zd};
+    coef_hold_q <= {coef_hold_q[1], coef_q};
   end
 
   function automatic longint magnitude(input cplx_t value);
     return longint'(value.i) * longint'(value.i) + longint'(value.q) * longint'(value.q);
   endfunction
 
+  function automatic longint scaled(input longint value, input coef_t cosine, input coef_t sine);
+    return (value * (longint'(cosine) * longint'(cosine) + longint'(sine) * longint'(sine)))
+        >>> GAIN_SHIFT;
+  endfunction
+
   function automatic logic at_limit(input cplx_t value);
     return value.i == Z_MAX || value.i == Z_MIN || value.q == Z_MAX || value.q == Z_MIN;
+  endfunction
+
+  function automatic logic near(input longint value, input longint centre, input longint bound);
+    return value - centre <= bound && centre - value <= bound;
   endfunction
 
   assign magnitude_in  = magnitude(zd_q[2]);
   assign magnitude_pos = magnitude(point_q[TRIAL_POS]);
   assign magnitude_neg = magnitude(point_q[TRIAL_NEG]);
+  assign expected_pos  = scaled(magnitude_in, coef_hold_q[2].cos_pos, coef_hold_q[2].sin_pos);
+  assign expected_neg  = scaled(magnitude_in, coef_hold_q[2].cos_neg, coef_hold_q[2].sin_neg);
   assign saturated_pos = at_limit(point_q[TRIAL_POS]);
   assign saturated_neg = at_limit(point_q[TRIAL_NEG]);
 
   trial_pos_keeps_magnitude :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !saturated_pos |-> magnitude_pos - magnitude_in <= MAGNITUDE_SLACK
-                   && magnitude_in - magnitude_pos <= MAGNITUDE_SLACK);
+  assert property (@(posedge clk) disable iff (!rst_n) !saturated_pos |-> near(
+      magnitude_pos, expected_pos, MAGNITUDE_SLACK
+  ));
 
   trial_neg_keeps_magnitude :
+  assert property (@(posedge clk) disable iff (!rst_n) !saturated_neg |-> near(
+      magnitude_neg, expected_neg, MAGNITUDE_SLACK
+  ));
+
+  coefficients_near_constants :
+  assert property (@(posedge clk) disable iff (!rst_n) near(
+      longint'(coef_q.cos_pos), longint'(TRIAL_COS), DELTA_COS_MAX
+  ) && near(
+      longint'(coef_q.cos_neg), longint'(TRIAL_COS), DELTA_COS_MAX
+  ) && near(
+      longint'(coef_q.sin_pos), longint'(TRIAL_SIN), DELTA_SIN_MAX
+  ) && near(
+      longint'(coef_q.sin_neg), longint'(TRIAL_SIN), DELTA_SIN_MAX
+  ));
+
+  coefficients_symmetric :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !saturated_neg |-> magnitude_neg - magnitude_in <= MAGNITUDE_SLACK
-                   && magnitude_in - magnitude_neg <= MAGNITUDE_SLACK);
+                   coef_q.cos_pos + coef_q.cos_neg == COEF_W'(2 * TRIAL_COS)
+                   && coef_q.sin_pos + coef_q.sin_neg == COEF_W'(2 * TRIAL_SIN));
 `endif
 
 endmodule
