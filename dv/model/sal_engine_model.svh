@@ -650,7 +650,7 @@ class sal_engine_model;
     result.seeded = 1'b0;
     if (declare) begin
       st.locked = 1'b0;
-      st.tracking = 1'b0;
+      st.tracking = cfg.loop_mode == LOOP_TRK;
       lock_run = 0;
       bad_run = 0;
       trial_run = 0;

@@ -401,7 +401,7 @@ def plateau_armed(st, cfg):
 PWR_SHIFT = {0: 11, 1: 10, 2: 9, 3: 8, 4: 7}
 
 # Eps-variance shift per constellation code, to 16- and 32-QAM
-VAR_SHIFT = {0: 0, 1: 0, 2: 1, 3: 2, 4: 2}
+VAR_SHIFT = {0: 0, 1: 0, 2: 1, 3: 2, 4: 3}
 EPS_MEAN_MAX = 2047.0
 
 
@@ -501,7 +501,8 @@ def lock_detector(st, eps, e, sat, flags, pwr_stat, cfg, report, trial_q=(0.0, 0
     st.age = min(st.age + 1, AGE_MAX)
 
     if declare:
-        st.locked = st.tracking = False
+        st.locked = False
+        st.tracking = cfg.loop_mode == LOOP_TRK
         st.lock_run = st.bad_run = st.trial_run = st.acq_windows = 0
     elif lock_now:
         st.locked = True

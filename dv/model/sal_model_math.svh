@@ -91,7 +91,7 @@ localparam longint QAM_CORNER[5] = '{0, 5, 0, 9, 0};
 localparam longint QAM_FOLD[5] = '{0, 3, 0, 7, 0};
 
 localparam longint QAM_PWR_SHIFT_MODEL[5] = '{11, 10, 9, 8, 7};
-localparam longint QAM_VAR_SHIFT_MODEL[5] = '{0, 0, 1, 2, 2};
+localparam longint QAM_VAR_SHIFT_MODEL[5] = '{0, 0, 1, 2, 3};
 
 // Trial sine and cosine times pi, for the turn by the gain-one lag
 localparam longint TRIAL_KS = 64'sd31812;

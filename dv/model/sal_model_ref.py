@@ -236,7 +236,7 @@ def arcsine_detector(zd, decision):
 
 # Decision-error power shift per constellation code
 PWR_SHIFT = {0: 11, 1: 10, 2: 9, 3: 8, 4: 7}
-VAR_SHIFT = {0: 0, 1: 0, 2: 1, 3: 2, 4: 2}
+VAR_SHIFT = {0: 0, 1: 0, 2: 1, 3: 2, 4: 3}
 
 
 def constellation(code):
@@ -488,7 +488,8 @@ class Engine:
         new["age"] = min(new["age"] + 1, 4095)
         out["seeded"] = 0
         if declare:
-            new["locked"] = new["tracking"] = new["lock_run"] = new["bad_run"] = 0
+            new["locked"] = new["lock_run"] = new["bad_run"] = 0
+            new["tracking"] = int(cfg["loop_mode"] == LOOP_TRK)
             new["trial_run"] = new["acq_windows"] = 0
         elif lock_now:
             new["locked"] = 1

@@ -96,7 +96,7 @@ module tb_sal_model;
       "eps_mean"
   };
 
-  localparam string COVER_NAMES[25] = '{
+  localparam string COVER_NAMES[26] = '{
       "declare",
       "locked",
       "saturation",
@@ -115,6 +115,7 @@ module tb_sal_model;
       "rotated declare",
       "unlock declare",
       "tracking cleared",
+      "trk declare",
       "trial lag",
       "variance shift",
       "mode reacquire",
@@ -512,8 +513,17 @@ module tb_sal_model;
           if (result.declare && !result.window_end) seen["rotated declare"]++;
           if (was_locked && result.init == INIT_NONE && result.declare) seen["unlock declare"]++;
           if (changing && result.init == INIT_REACQ) seen["mode reacquire"]++;
-          if (result.declare && result.state.tracking) begin
-            note_error($sformatf("engine symbol %0d declares with tracking set", symbols));
+          if (result.declare && result.state.tracking != (channel.cfg.loop_mode == LOOP_TRK)) begin
+            note_error($sformatf(
+                       "engine symbol %0d declares with tracking at %0b in loop mode %s",
+                       symbols,
+                       result.state.tracking,
+                       channel.cfg.loop_mode.name()
+                       ));
+          end
+          if (result.declare && result.init == INIT_NONE && !channel.cfg.auto_reacq
+              && channel.cfg.loop_mode == LOOP_TRK) begin
+            seen["trk declare"]++;
           end
           if (result.declare && result.init == INIT_NONE && was_tracking && !channel.cfg.auto_reacq
               && channel.cfg.loop_mode != LOOP_TRK) begin
