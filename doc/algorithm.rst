@@ -473,7 +473,7 @@ the reserved codes). The grid unit of each constellation is set so that the
 AGC target gives the same mean power, so a denser constellation has a smaller
 grid unit, and the shift brings the decision-error power of every
 constellation to the grid units of 32-QAM within 7%. ``VAR_SHIFT`` is 0, 0, 1,
-2 and 2 for 16-, 32-, 64-, 128- and 256-QAM (0 for the reserved codes), and
+2 and 3 for 16-, 32-, 64-, 128- and 256-QAM (0 for the reserved codes), and
 scales the eps variance in the same way (5.3 gives its derivation). One set of
 thresholds then serves every constellation, and the clamp keeps every window
 sum within its field. ``locked`` is the value at the start of the symbol, and
@@ -575,8 +575,8 @@ in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
     age       = min(age + 1, 4095)
 
     if declare:
-        locked = 0, tracking = 0, lock_run = 0, bad_run = 0, trial_run = 0
-        acq_windows = 0
+        locked = 0, lock_run = 0, bad_run = 0, trial_run = 0, acq_windows = 0
+        tracking = (loop_mode == TRK)
     elif lock_now:
         locked = 1, lock_run = 0, bad_run = 0, acq_windows = 0
         if loop_mode == AUTO:
@@ -592,17 +592,24 @@ wins over a lock on the same symbol. ``qt`` of the symbol that ends a window
 uses ``eps_mean`` as it was at the start of the symbol, so the new value first
 applies to the next window.
 
-Every declaration clears ``tracking``, whether or not ``auto_reacq`` is set,
-so a declared channel that is not reacquired goes back to the acquisition form
-of its loop (the acquisition gains in ``AUTO``, the gain-one loop in
-``AUTO_GAIN1``). The next lock is then a gear shift again, and in
-``AUTO_GAIN1`` it seeds the integrator from the mean ``eps`` of a gain-one
-window, which carries the frequency offset. Were ``tracking`` left set, the
-seed would come from a window of the PI loop, whose mean ``eps`` is about zero
-because its integrator has taken up the offset, and the frequency estimate
-would be lost at the next lock. The integrator is not changed at the
-declaration. In ``TRK`` the bit does not select the loop, so the loop keeps
-its gains, and ``tracking`` reads zero until the next initialization.
+Because ``|eps|`` is at most 2^14, ``var64`` is at most 2^20 before the shift
+and 2^23 after a shift of 3. ``var_sum`` of four windows is then at most 2^25,
+within its 26-bit field, and the compares with the 24-bit ``LOCK_VAR`` and the
+26-bit ``UNLOCK_VAR`` are exact. No field overflows.
+
+Every declaration returns ``tracking`` to the value it takes at
+initialization (6), set in ``TRK`` and clear in the other modes, whether or
+not ``auto_reacq`` is set. A declared ``AUTO`` or ``AUTO_GAIN1`` channel that
+is not reacquired therefore goes back to the acquisition form of its loop (the
+acquisition gains in ``AUTO``, the gain-one loop in ``AUTO_GAIN1``). The next
+lock is then a gear shift again, and in ``AUTO_GAIN1`` it seeds the
+integrator from the mean ``eps`` of a gain-one window, which carries the
+frequency offset. Were ``tracking`` left set, the seed would come from a
+window of the PI loop, whose mean ``eps`` is about zero because its integrator
+has taken up the offset, and the frequency estimate would be lost at the next
+lock. The integrator is not changed at the
+declaration. A ``TRK`` channel keeps ``tracking`` set through a declaration
+and runs its tracking gains before and after the next lock.
 
 A gain-one loop lags by the per-symbol offset, so the decision error carries a
 standing rotation of up to pi/18 and does not separate a true lock from a
@@ -716,13 +723,14 @@ apply to the eps variance after ``VAR_SHIFT``, so their values are those of
 constellation, 294 or 295 windows each) and of signals that the model holds in
 gain-one form after lock. The eps variance of noise falls with the density of
 the constellation, because a denser grid has a decision nearer in angle to
-any point. After the shift the larger of two noise windows in a row is at
-least 12,416, above ``LOCK_VAR``, so no noise window pair of these runs
-qualifies a lock, and every 256-symbol sum of noise is at least 65,608, above
-``UNLOCK_VAR``, so noise that did lock would be declared. The shift of
-128-QAM is two rather than the one that would just suffice, which brings its
-median variance of noise and of a lock near the figures of the other
-constellations. The figures below are before the shift.
+any point. In these derivation runs the larger of two noise windows in a row
+is at least 19,797 after the shift, above ``LOCK_VAR``, so no noise window pair
+qualifies a lock, and every 256-symbol sum of noise is at least 78,890, above
+``UNLOCK_VAR``, so noise that did lock would be declared. Both lowest figures
+are those of 32-QAM. The shift of 128-QAM is two rather than the one that
+would just suffice, which brings its median variance of noise and of a lock
+near the figures of the other constellations. The figures below are before
+the shift.
 
 .. list-table:: Eps variance of 64-symbol windows, floating-point model
    :header-rows: 1
@@ -762,7 +770,7 @@ constellations. The figures below are before the shift.
      - 3,104
      - 16,402
      - 715 (24 dB, perfectly equalized)
-     - 2
+     - 3
 
 The lock figures come from echo-free channels at 0 and 20 kHz that the model
 acquires in ``AUTO`` and then runs in gain-one form from 512 symbols after
@@ -770,8 +778,45 @@ lock. 256-QAM does not hold a working lock on the model in gain-one form, so
 its lock figure is that of a perfectly equalized signal with the gain-one loop,
 formed with the slicer and detector of 4.3 and 4.5 in floating point. On such a
 signal the median variance after the shift is 7,034 and 3,176 for 32-QAM at 15
-and 18 dB, 6,650 for 64-QAM at 18 dB, 6,600 for 128-QAM at 21 dB and 2,860 for
+and 18 dB, 6,650 for 64-QAM at 18 dB, 6,600 for 128-QAM at 21 dB and 5,720 for
 256-QAM at 24 dB, all below ``LOCK_VAR``.
+
+The shift of 256-QAM was first set to 2 from the derivation runs. Longer noise
+runs of 256-QAM made in review on the same model and settings (``ACQ``, noise
+only, 5 Msym/s, seed 901 for 12,800 symbols and seeds 911 and 912 for 32,000
+symbols each, 1,182 windows) gave lower figures. At a shift of 2, 14 single
+windows of these review runs were at or below ``LOCK_VAR`` (the lowest
+5,019), and the lowest window pair was only 7% above it, so the shift was
+raised to 3. No review run locks, so the loop runs the same way at either
+shift and the figures at 3 are exactly twice those at 2.
+
+The figures of both sets of runs after the shift are compared in the table
+below.
+
+.. list-table:: Noise on 256-QAM, eps variance after the shift
+   :header-rows: 1
+
+   * - Runs
+     - ``VAR_SHIFT``
+     - Lowest larger of two windows in a row
+     - Lowest 256-symbol sum
+   * - Derivation, 19,000 symbols
+     - 2
+     - 12,416
+     - 65,608
+   * - Review, 76,800 symbols
+     - 2
+     - 10,942
+     - 56,091
+   * - Review, 76,800 symbols
+     - 3
+     - 21,884
+     - 112,182
+
+At a shift of 3 a single window of noise can still fall just below
+``LOCK_VAR`` (the lowest is 10,038), but no window pair of the review runs
+qualifies a lock, and the 256-QAM lock median of 5,720 stays below
+``LOCK_VAR``.
 
 Without the shift, noise on 64-QAM qualified a lock once on the model in 295
 windows, and noise on 128- and 256-QAM locked within 320 symbols. With the
@@ -779,7 +824,9 @@ shift, no noise run of 16,000 symbols locks in ``ACQ`` or ``AUTO_GAIN1`` on any
 constellation, and the held locks of 16- to 64-QAM and of 128-QAM at 29 dB are
 never declared. 128-QAM at 21 dB and 256-QAM held in gain-one form are declared
 by the unlock rule. Their symbol error rate in gain-one form was 0.41 and above
-0.7, so the model's gain-one loop did not hold a working lock on them.
+0.7, so the model's gain-one loop did not hold a working lock on them. These
+runs used a 256-QAM shift of 2. A larger shift only raises every variance, so
+a noise run that did not lock at 2 does not lock at 3.
 
 6 Initialization
 ================

@@ -15,7 +15,9 @@ the automatic loop mode was reviewed in the same way (findings 19 and 20), a
 read of the landed RTL found findings 21 and 22, and a review of the
 rotated-grid statistic found findings 23 to 26. The reviewers of that change
 worked their cases on the specification and on a floating-point check of
-their own with a perfectly equalized signal. Each row below is a fault
+their own with a perfectly equalized signal. A review of the fixes for
+findings 23 to 25 found findings 27 to 30, working on the specification and on
+longer noise runs of the floating-point model. Each row below is a fault
 that the reviewers showed with a failing case, the fix now in the design and
 the test or run that covers it. A finding without a fix is a known issue of
 the README.
@@ -219,15 +221,18 @@ the README.
      - ``top_acq_lag72``, ``sal_engine``
    * - 24
      - Noise on a 128- or 256-QAM channel in ``ACQ`` or ``AUTO_GAIN1`` gives
-       a 64-symbol eps variance of about 8,700 and 5,050, below ``LOCK_VAR``,
-       so the channel locks, and ``var_sum`` of 20,000 to 35,000 never
-       reaches ``UNLOCK_VAR``. No rule declares it.
+       a 64-symbol eps variance with a median of 11,600 and 7,489 on the
+       floating-point model. The larger of two windows in a row falls to
+       5,829 and 3,104, below ``LOCK_VAR``, so the channel locks within 320
+       symbols, and the 256-symbol sum falls to 33,461 and 16,402, below
+       ``UNLOCK_VAR``. No rule declares the lock reliably.
      - high
      - The eps variance is shifted left by ``VAR_SHIFT`` (1 for 64-QAM, 2 for
-       128- and 256-QAM, 0 otherwise) before both variance rules, so one pair
-       of ``LOCK_VAR`` and ``UNLOCK_VAR`` serves every constellation. On the
-       floating-point model the larger of two noise windows in a row is then
-       at least 12,416 and every 256-symbol sum of noise at least 65,608.
+       128-QAM, 0 for 16- and 32-QAM, and 3 for 256-QAM after finding 28)
+       before both variance rules, so one pair of ``LOCK_VAR`` and
+       ``UNLOCK_VAR`` serves every constellation. On the derivation runs of
+       the model the larger of two noise windows in a row is then at least
+       19,797 and every 256-symbol sum of noise at least 78,890.
      - ``top_noise_hiqam``
    * - 25
      - With ``auto_reacq`` clear, a declaration in ``AUTO_GAIN1`` leaves
@@ -236,10 +241,11 @@ the README.
        estimate of 9.36 degrees per symbol at 130 kHz, which the tracking
        gains cannot pull back.
      - medium
-     - Every declaration returns ``tracking`` to its initial value, so a
-       declared channel that is not reacquired runs the acquisition form of
-       its loop, and its next lock seeds the integrator from a gain-one
-       window.
+     - Every declaration returns ``tracking`` to its initialization value
+       (set in ``TRK``, clear in the other modes), so a declared ``AUTO`` or
+       ``AUTO_GAIN1`` channel that is not reacquired runs the acquisition
+       form of its loop, and its next lock seeds the integrator from a
+       gain-one window. Finding 27 corrected the ``TRK`` case.
      - ``top_declare_gain1``
    * - 26
      - A 72-degree state entered before the equalizer converges, or during the
@@ -248,3 +254,44 @@ the README.
      - medium
      - Same miss as finding 19.
      - ``top_false_acq`` (fails)
+   * - 27
+     - The specification cleared ``tracking`` at every declaration, against
+       finding 25 and the initialization that sets it in ``TRK``. In ``TRK``
+       with ``auto_reacq`` clear, a declaration (``sat_sum`` over
+       ``SAT_LIMIT``, for example) and a relock left STATUS bit 5 reading 0
+       while the channel was locked on its tracking gains.
+     - medium
+     - A declaration sets ``tracking`` to ``loop_mode == TRK``, its
+       initialization value, in the specification, the models and the RTL.
+       The lock detector asserts this at every declaration.
+     - ``model_check``, ``sal_engine``. ``top_declare_gain1`` runs
+       ``AUTO_GAIN1`` only, so no top-level test covers the ``TRK`` case.
+   * - 28
+     - With a shift of 2, noise on 256-QAM in ``ACQ`` at 5 Msym/s (model
+       seeds 901, 911 and 912, 1,182 windows) gave 14 single windows at or
+       below ``LOCK_VAR`` (lowest 5,019), a lowest larger of two windows in a
+       row of 10,942, only 7% above ``LOCK_VAR``, and a lowest 256-symbol sum
+       of 56,091. The specification claimed 12,416 and 65,608 from shorter
+       runs.
+     - medium-low
+     - ``VAR_SHIFT`` is 3 for 256-QAM. The same runs then give a lowest
+       window pair of 21,884 and a lowest 256-symbol sum of 112,182, and the
+       256-QAM lock median rises to 5,720, still below ``LOCK_VAR``.
+     - ``top_noise_hiqam``
+   * - 29
+     - The width of ``var_sum`` was not stated, and a larger shift could
+       carry the shifted window variance past a field.
+     - low
+     - ``var64`` is at most 2^20, 2^23 after a shift of 3, and four windows
+       sum to at most 2^25 in the 26-bit ``var_sum``. Every RTL path that
+       carries the shifted variance (the compares with ``LOCK_VAR`` and
+       ``UNLOCK_VAR`` and the sum into ``var_sum``) was checked for a shift
+       of 3, and the lock detector asserts both bounds.
+     - ``model_check``, ``sal_engine``
+   * - 30
+     - Finding 24 gave noise variances of about 8,700 and 5,050 for 128- and
+       256-QAM, while the specification's table gives medians of 11,600 and
+       7,489.
+     - low
+     - Finding 24 now quotes the table and names each statistic.
+     - none (text only)

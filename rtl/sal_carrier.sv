@@ -667,9 +667,10 @@ module sal_carrier
                    stage_valid[RETIRE_STAGE] && check_start.tracking && !declare
                    |-> next_state.tracking);
 
-  tracking_cleared_by_declaration :
+  tracking_restored_by_declaration :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && declare |-> !next_state.tracking);
+                   stage_valid[RETIRE_STAGE] && declare
+                   |-> next_state.tracking == (check_header.loop_mode == LOOP_TRK));
 
   tracking_set_by_automatic_lock :
   assert property (@(posedge clk) disable iff (!rst_n)

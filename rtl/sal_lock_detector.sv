@@ -164,6 +164,7 @@ module sal_lock_detector
   logic                           plateau_armed_1_q;
   logic                           auto_mode_1_q;
   logic                           seed_allowed_1_q;
+  logic                           trk_mode_1_q;
   logic                           fold_1_q;
   logic signed [  FIX_BASE_W-1:0] fix_base_1_q;
   logic signed [    SQUARE_W-1:0] phi_square_1_q;
@@ -218,6 +219,7 @@ module sal_lock_detector
     plateau_armed_1_q   <= plateau_armed;
     auto_mode_1_q       <= loop_mode == LOOP_AUTO;
     seed_allowed_1_q    <= loop_mode == LOOP_AUTO_GAIN1;
+    trk_mode_1_q        <= loop_mode == LOOP_TRK;
     fold_1_q            <= fold_positive || fold_negative;
     fix_base_1_q        <= fix_base;
     phi_square_1_q      <= phi_signed * phi_signed;
@@ -288,6 +290,7 @@ module sal_lock_detector
   logic                           power_statistic_2_q;
   logic                           auto_mode_2_q;
   logic                           seed_allowed_2_q;
+  logic                           trk_mode_2_q;
   logic        [ VAR_SHIFT_W-1:0] variance_shift_2_q;
   logic signed [  EPS_MEAN_W-1:0] eps_mean_2_q;
   logic signed [    SQUARE_W-1:0] mean_square_2_q;
@@ -318,6 +321,7 @@ module sal_lock_detector
     power_statistic_2_q   <= power_statistic_1_q;
     auto_mode_2_q         <= auto_mode_1_q;
     seed_allowed_2_q      <= seed_allowed_1_q;
+    trk_mode_2_q          <= trk_mode_1_q;
     variance_shift_2_q    <= variance_shift_1_q;
     eps_mean_2_q          <= saturate_mean(mean);
     mean_square_2_q       <= mean * mean;
@@ -438,7 +442,7 @@ module sal_lock_detector
     next_state.pend_mu     = state_2_q.pend_mu;
     next_state.pend_leak   = state_2_q.pend_leak;
     next_state.locked      = !declare && (lock_now || state_2_q.locked);
-    next_state.tracking    = !declare && (start_tracking || state_2_q.tracking);
+    next_state.tracking    = declare ? trk_mode_2_q : start_tracking || state_2_q.tracking;
     next_state.win_count   = state_2_q.win_count + 1'b1;
     next_state.eps_sum     = window_short_2_q ? '0 : eps_sum_2_q;
     next_state.eps_sq_sum  = window_short_2_q ? '0 : eps_sq_sum_2_q;
@@ -516,7 +520,8 @@ module sal_lock_detector
   assert property (@(posedge clk) disable iff (!rst_n) valid_q[2] && declare |-> window_short_2_q);
 
   // Gain-one lag, declaration and scaled variance
-  localparam int unsigned VAR_SHIFT_MAX = 2;
+  localparam int unsigned VAR_SHIFT_MAX = 3;
+  localparam logic [VAR_W-1:0] VAR64_MAX = VAR_W'(1) << (2 * (ANGLE_W - 2) - SQUARE_SHIFT);
 
   longint eps_mean_expected;
 
@@ -535,13 +540,16 @@ module sal_lock_detector
                    valid_q[2] && window_short_2_q
                    |-> longint'(next_state.eps_mean) == eps_mean_expected);
 
-  declare_clears_tracking :
+  declare_restores_tracking :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid_q[2] && declare |-> !next_state.tracking);
+                   valid_q[2] && declare |-> next_state.tracking == trk_mode_2_q);
 
-  variance_shift_in_range :
+  // |eps| <= 2^14 bounds var64 by 2^20, so the shifted value fits 24 bits
+  // and a 256-symbol var_sum fits its 26-bit field.
+  variance_in_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid |-> variance_shift <= VAR_SHIFT_W'(VAR_SHIFT_MAX));
+                   valid_q[2] |-> var64 <= VAR64_MAX
+                   && var64_scaled <= (VAR64_MAX << VAR_SHIFT_MAX));
 
   scaled_variance_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -156,7 +156,7 @@ package sal_pkg;
 
   // Eps-variance shift per constellation, to the scale of 16- and 32-QAM
   localparam int unsigned VAR_SHIFT_W = 2;
-  localparam logic [VAR_SHIFT_W-1:0] QAM_VAR_SHIFT[5] = '{2'd0, 2'd0, 2'd1, 2'd2, 2'd2};
+  localparam logic [VAR_SHIFT_W-1:0] QAM_VAR_SHIFT[5] = '{2'd0, 2'd0, 2'd1, 2'd2, 2'd3};
 
   // --------------------------------------------------------------------------
   // Data types
