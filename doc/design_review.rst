@@ -185,8 +185,9 @@ the README.
      - A committed change of loop mode or constellation reacquires the channel
        at its pick with the delay line kept. Rate, step size and gain changes
        apply with no reacquire.
-     - ``top_mode_change`` (every pair gives one reacquire and no
-       declaration). An ACQ relock whose 256-symbol window reads 21 degrees
+     - ``top_mode_change`` (every pair gives one reacquire, and every pair
+       but AUTO to AUTO_GAIN1 at +130 kHz no declaration before its relock,
+       see the README). An ACQ relock whose 256-symbol window reads 21 degrees
        off the grid holds a quarter-turn slip, and every 64-symbol part of it
        sits on the grid, so the test judges each part.
    * - 21
@@ -218,7 +219,7 @@ the README.
        64-symbol window's mean ``eps``, held in a 12-bit state field, with a
        first-order turn of the trial coefficients that is formed from the
        state before ``Zd`` arrives.
-     - ``top_acq_lag72``, ``sal_engine``
+     - ``top_acq_lag72`` (fails, see the README), ``sal_engine``
    * - 24
      - Noise on a 128- or 256-QAM channel in ``ACQ`` or ``AUTO_GAIN1`` gives
        a 64-symbol eps variance with a median of 11,600 and 7,489 on the
@@ -246,7 +247,7 @@ the README.
        ``AUTO_GAIN1`` channel that is not reacquired runs the acquisition
        form of its loop, and its next lock seeds the integrator from a
        gain-one window. Finding 27 corrected the ``TRK`` case.
-     - ``top_declare_gain1``
+     - ``top_declare_gain1`` (fails, see the README)
    * - 26
      - A 72-degree state entered before the equalizer converges, or during the
        hold, is left to the plateau rule, whose first declaration comes at

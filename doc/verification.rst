@@ -37,10 +37,9 @@ block and its ports, the clock, the watchdog and the reset sequence, and tests
 reach the block as ``harness.dut``. The APB bus is the ``sal_apb_if``
 interface inside the harness. It provides single accesses, back-to-back write
 bursts and a master process that serves queued requests and returns the wait
-states it saw. Netlist builds define ``SAL_NETLIST``, which leaves out the
-testbench monitors of internal nets, because a netlist does not have them. The
-X check of the netlist runs in Icarus Verilog, which rejects the RTL package
-that the harness imports, so that testbench keeps a port block of its own.
+states it saw. The netlist testbenches run in Icarus Verilog, which rejects
+the RTL package that the harness imports, so the two of them (the X check and
+the symbol test) share a port block of their own, ``sal_netlist_ports.svh``.
 
 Random runs draw one scenario per seed with ``randomize()`` on the
 ``sal_scenario`` class (``dv/top/sal_scenario_pkg.sv``): enabled channels,
@@ -176,7 +175,7 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        in the 256 symbols up to 511 symbols after the channel's last lock
        before the next commit, every 64-symbol part that correlates with the
        input at 0.9 or more must sit within 9 degrees of the grid (a weaker
-       part holds a quarter-turn slip)
+       part holds a quarter-turn slip) (fails, see the README)
    * - ``top_noise_hiqam``
      - noise alone for 6,500 symbols on channels set to 128- and 256-QAM,
        and to 32-QAM as a control, in ACQ and AUTO_GAIN1; every lock shown

@@ -92,7 +92,11 @@ Outside continuous integration:
 
 ## Measured Results
 
-Each figure below was measured by the make target named with it.
+Each figure below was measured by the make target named with it. Figures of
+`make acquire`, `make qam` and `make ser` come from the design before the last
+lock detector change (the eps-variance shift, `tracking` at a declaration and
+the turned trial points), which acts only in the gain-one loop forms or after a
+declaration, and were not measured again after it.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -107,7 +111,7 @@ Each figure below was measured by the make target named with it.
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
 | Eligible-to-issue wait, overtake bound and context ownership, four channels | proved | proved without a depth bound (PDR) for the wait and the overtake bound, k-induction at depth 8 for ownership | `make formal` |
-| Blind acquisition, acquisition set of sixteen runs (documents' channel, -130 to +130 kHz) | every run within 6,500 symbols | 14 of 16; worst 5,567, median 4,735 symbols; misses at -130 and -60 kHz | `make acquire` |
+| Blind acquisition, acquisition set of sixteen runs (documents' channel, -130 to +130 kHz) | every run within 6,500 symbols | 14 of 16; worst 5,247, median 4,159 symbols; misses at -115 and -60 kHz | `make acquire` |
 | The same set on the floating-point model | every run within 6,500 symbols | 15 of 16; worst 6,399, median 3,903; miss at -130 kHz | `sal_float_model.py` |
 | Shortened acquisition run, eight channels | at least four lock | six of eight | `make test` (`top_acquire`) |
 | SNR at SER 1e-3, 32-QAM after lock, RTL against the floating-point model | within 0.3 dB | 16.22 dB against 16.13 dB, 0.09 dB apart | `make ser` |
@@ -115,71 +119,73 @@ Each figure below was measured by the make target named with it.
 | Locked channel given a 72-degree taps state, AUTO and AUTO_GAIN1 | declared or back on the grid within 2,000 symbols | back on the grid after 576 and 320 symbols | `make test` (`top_false_lock`) |
 | Tap saturation declared, locked and unlocked | within 2,000 symbols | 192 and 255 symbols | `make test` (`top_false_lock`) |
 | 72-degree taps state at symbol 1,000 of acquisition | declared or back on the grid within 2,000 symbols | neither; the six channels lock on the grid at 3,327 to 5,887 symbols | `make test` (`top_false_acq`, known failure) |
-| Committed change of loop mode or constellation on a locked channel, every mode pair | exactly one reacquire, no declaration before relock | every pair | `make test` (`top_mode_change`) |
+| Committed change of loop mode or constellation on a locked channel, every mode pair | exactly one reacquire, no declaration before relock | every pair but AUTO to AUTO_GAIN1 at +130 kHz, which is declared by the plateau rule at 5,887 symbols before its relock | `make test` (`top_mode_change`, known failure) |
+| Noise on 128- and 256-QAM channels (and 32-QAM) in ACQ and AUTO_GAIN1 | every lock on noise declared within 2,000 symbols | no lock on any of ten channels in 6,500 symbols | `make test` (`top_noise_hiqam`) |
+| Declaration in AUTO_GAIN1 with `auto_reacq` clear, 100 to 130 kHz | back in gain-one form, relock held 2,000 symbols on the grid | relocks are declared again or lock off the grid; two of four channels never hold lock | `make test` (`top_declare_gain1`, known failure) |
+| 72-degree taps state after lock in ACQ, 100 to 130 kHz, 30 to 40 dB | declared within 2,000 symbols | one of six; +100 kHz declared after 4,608 symbols, -100 kHz not declared, +-130 kHz never hold lock | `make test` (`top_acq_lag72`, known failure) |
+| 72-degree taps state at symbol 2,500 of a converged channel kept from locking (`LOCK_VAR` zero) | declared or back on the grid within 2,000 symbols | back on the grid on six of six, within 1,339 symbols | `make test` (`top_false_conv`) |
 | Paper mode: phase accumulator equal to the running sum of detector outputs | every symbol | 20,000 of 20,000 | `make test` (`top_paper`) |
 | Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | 37,437 of 37,437; 515 boundary components, 21 of them differ; RTL flags and state equal to the model's on 20,000 of 20,000 symbols (`top_paper`) | `make paper` |
 | Capture edge at 8 Msym/s, +-215 and +-230 kHz, with and without echoes (eight channels) | outcome stated per side | AUTO locks six of eight (not -215 kHz with echoes, not -215 kHz on noise alone); ACQ holds lock on none | `make edge` |
-| 16-QAM at +-100 kHz, 64-, 128- and 256-QAM at +-100 kHz, documents' channel | each acquires | 16-QAM locks at 2,623 and 3,647 symbols; 64- to 256-QAM do not lock in 8,000 symbols | `make qam` (`acq_qam`) |
-| 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +-20 kHz with echoes at 0.1 locks at 2,175 and 2,943 symbols, at +100 kHz without echo at 511; 128-QAM at +-20 kHz without echo at 4,863 and 6,591 (one loss, relocked); 256-QAM at 0 kHz without echo does not lock; 16-QAM reference at 2,111 | `make qam` (`acq_qam_mild`) |
-| 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | one of eight locks (128-QAM at 0 kHz with echoes at 0.1, symbol 5,759); the floating-point model locks all eight | `make qam` (`acq_qam_set`) |
+| 16-QAM at +-100 kHz, 64-, 128- and 256-QAM at +-100 kHz, documents' channel | each acquires | 16-QAM locks at 1,727 and 1,919 symbols; 64- to 256-QAM do not lock in 8,000 symbols | `make qam` (`acq_qam`) |
+| 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 6,847 symbols (one declaration), at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo at 6,079 and 7,039; 256-QAM at 0 kHz without echo does not lock | `make qam` (`acq_qam_mild`) |
+| 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | eight of eight; 128-QAM at 831 to 4,799 symbols, 256-QAM at 6,527 and 1,791 | `make qam` (`acq_qam_set`) |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.0% of lines, 98.9% of branches, twelve of twelve points | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +909.7 ps, no failing endpoint | `make synth` |
 | Standard cells and area of the full-size block | | 483,585 cells, 70,471.8 um2, 23 macros | `make synth` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, from the first reset cycle | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels | every symbol | 240 of 240, 5,631 cycles in 27 minutes, on the netlist from before the rotated-grid statistic | `make netlist-test` |
-| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; all three with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress` |
+| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; all four with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer` |
 
 ## Known Issues
 
 - Blind acquisition misses its target: 14 of the 16 runs of the acquisition
-  set lock within 6,500 symbols in RTL (`make acquire`), and 15 of 16 on the
-  floating-point model. The run at -130 kHz never locks, and the RTL also
-  misses the run at -60 kHz. About fifty settings of gains, step sizes, hold,
-  fast AGC and thresholds were swept on the floating-point model and none
-  locked every run. Before the equalizer converges the integrator drifts or
-  pulls the wrong way, which a decision-directed loop cannot avoid.
+  set lock within 6,500 symbols in RTL (`make acquire`, misses at -115 and
+  -60 kHz), and 15 of 16 on the floating-point model (miss at -130 kHz). The
+  limit is the frequency pull-in of the decision-directed loop near the
+  capture bound, not the equalizer. A constant-modulus start of the equalizer
+  was tried on the floating-point model: it opens the eye within 256 to 512
+  symbols, but locks 45 of 48 runs over the acquisition set and two more seed
+  sets, as the present design does. A frequency seed taken from a
+  ring-weighted fourth power of the equalizer output over 1,000 symbols,
+  found by a search of 450 candidate offsets, locked all 48 runs within 3,007
+  symbols and acquired 64-QAM on the documents' channel, but such a search
+  over stored symbols has no form that meets the design rules here. Lag
+  differentials of the same fourth power err by up to 46 degrees per symbol,
+  and a swept integrator locked 3 and 4 of 16.
 - A 72-degree taps state forced at symbol 1,000 of acquisition is neither
   declared nor back on the grid within 2,000 symbols (`top_false_acq`, known
   failure). The equalizer has not converged at symbol 1,000, so the turned
   taps are another unconverged state, which slices as badly at every trial
   angle as on the grid. The rotated-grid statistic therefore does not see it,
-  the plateau rule cannot be armed that early without restarting runs of the
-  acquisition set (its first possible declaration is at symbol 5,887), and
-  the channels go on to lock on the grid at 3,327 to 5,887 symbols. A
-  converged state 15 to 21 degrees off the grid of 32-QAM is declared after
-  two 64-symbol windows, in the engine test (`sal_engine`) and on the
-  floating-point model, but no top-level test forces one before lock.
+  and the plateau rule cannot be armed that early without restarting runs of
+  the acquisition set. A converged state kept from locking and then turned
+  goes back to the grid (`top_false_conv`), so no top-level test reaches the
+  rotated-grid rule before lock; the engine test (`sal_engine`) does.
 - The gain-one modes (ACQ, AUTO_GAIN1) do not acquire the documents' channel
   above about 20 kHz on the floating-point model, and ACQ shows cycle slips
   even at 0 Hz, because the gain-one loop passes detector noise straight into
-  the phase.
-- Three faults of the gain-one modes found in review are open, without tests
-  yet (design review findings 23 to 25): noise on a 128- or 256-QAM channel in
-  ACQ or AUTO_GAIN1 qualifies the eps-variance lock and is never declared,
-  because one LOCK_VAR serves every constellation; a 72-degree state that
-  carries the gain-one lag at 100 to 130 kHz is not declared in ACQ; and with
-  `auto_reacq` clear, a declaration in AUTO_GAIN1 leaves `tracking` set, so
-  the next lock reseeds the integrator with about zero.
+  the phase. Three tests fail on it. In `top_acq_lag72` two of six channels
+  (+-130 kHz) never hold lock, and a 72-degree state forced after lock at
+  +100 kHz is declared 4,608 symbols after onset and at -100 kHz not at all.
+  In `top_declare_gain1` the relocks after a declaration are declared again
+  or lock off the grid. In `top_mode_change` the channel committed from AUTO
+  to AUTO_GAIN1 at +130 kHz never acquires and is declared by the plateau
+  rule before a relock, which the test plan forbids. That test passed before
+  the AGC rounding, because the channel then did not relock within the run.
+- The TRK case of design review finding 27 (a declaration returns `tracking`
+  to one) is checked by the model check and the engine test only, because no
+  top-level test declares a TRK channel with `auto_reacq` clear.
 - 64-, 128- and 256-QAM do not acquire the documents' channel within 8,000
   symbols, in RTL (`make qam`) or on the floating-point model, at any offset
   from 0 to +-100 kHz. Its echoes leave an interference of 1.02, 1.43 and
-  2.06 grid units rms per axis on these constellations, so the eye is closed,
-  the decision-directed carrier loop cannot pull in before the equalizer
-  opens the eye, and the equalizer cannot open it while the phase slips. With
-  the echoes weakened, 64-QAM acquires at 0 and +-20 kHz and 128-QAM without
-  echo, on both models. 256-QAM does not acquire even without echo with the
-  reset settings, and no setting acquires it at +-20 kHz on the
-  floating-point model. A start-up phase that does not depend on decisions
-  (a frequency detector, or a constant-modulus start) would be needed.
-- The AGC update shifts its error right without rounding, so the output power
-  settles below the AGC target by up to 2^(agc_shift - 1) at the error's
-  scale, about 20% at `agc_shift` 17. The floating-point model has no such
-  bias. This is the likely reason why the 128- and 256-QAM settings that
-  acquire on the floating-point model acquire one channel of eight in RTL
-  (`make qam`, `acq_qam_set`): the floating-point model with the bias added
-  shows the same pattern, which was not checked further. The RTL and the
-  bit-exact model agree on every symbol.
+  2.06 grid units rms per axis on these constellations, so the eye is closed
+  and the decision-directed carrier loop cannot pull in before the equalizer
+  opens the eye. With the echoes weakened, 64-QAM acquires at 0 and +-20 kHz
+  and 128-QAM without echo, and with the floating-point model's settings for
+  the channel (`acq_qam_set`) all eight 128- and 256-QAM runs acquire. 256-QAM
+  at the reset settings does not acquire even without echo.
 - At the capture edge of 8 Msym/s (pi/18 times the rate, 222.2 kHz) AUTO
   locks six of the eight runs in RTL and six on the floating-point model, but
   not the same six, and ACQ holds lock on none (`make edge`). Capture is
@@ -187,23 +193,22 @@ Each figure below was measured by the make target named with it.
   specification does not yet state the outcome on each side.
 - SER 1e-3 falls at about 16.1 dB Eb/N0 on both the RTL and the
   floating-point model, against the documents' 15 dB.
-- The netlist runs (`make netlist-x`, `make netlist-test`) were measured on
-  the netlist of the design before the rotated-grid statistic was added to
-  the carrier (461,070 cells against 483,585 now) and have not been repeated
-  on the present netlist.
-- Three of the eight units are laid out at full size: the scheduler, the
-  egress and the ingress. The ingress passed on its third run: with the flow's
-  macro placer its clock buffers found no legal site between the macros, so
-  its macros are placed by hand (`syn/sal_ingress_macros.tcl`), and its first
-  routed result missed hold by 2.1 ps at the BC corner, so its hold repair
-  keeps a 20 ps margin. The context (34,695 cells) fits this machine at full
-  size and has not been run, because a layout takes one to two hours here and
-  one runs at a time. The equalizer has a reduced size for layout (six taps
-  in three rows of two lanes, 28,439 cells, `SAL_PARAMS_sal_equalizer`), which
-  has not been laid out. The front end (66,739), control (54,968) and carrier
-  (86,098 with the rotated-grid statistic) are over the machine's limit of
-  about 60,000 cells and have no reduced size defined. Cell counts are from
-  the flow's synthesis of each unit.
+- `make synth` and the netlist runs (`make netlist-x`, `make netlist-test`)
+  have not been repeated since the rotated-grid statistic (netlist runs), the
+  AGC rounding and the last lock detector change (all three). The last adds
+  twelve bits of state per channel and four multipliers to each trial slicer.
+- Four of the eight units are laid out: the scheduler, the egress and the
+  ingress at full size and the equalizer at its reduced size of six taps. The
+  ingress needed hand placement of its macros (`syn/sal_ingress_macros.tcl`)
+  and a 20 ps hold margin. The context (full size, 15 context RAM macros
+  placed by hand) failed its first run in clock tree repair, because every
+  input register and RAM data pin missed hold by up to 357 ps against the 50
+  ps minimum input delay, and 11,549 hold buffers reached the flow's limit;
+  its second run takes the inputs as launched 300 ps behind the clock tree
+  (`SAL_LAUNCH_LATENCY`) and CONTEXT_RESULT The front end (66,739 cells),
+  control (54,968) and carrier (86,098 before the last lock detector change)
+  are over the machine's limit of about 60,000 cells and have no reduced size
+  defined. Cell counts are from the flow's synthesis of each unit.
 - The netlist passes one short test (`make netlist-test`, 120 symbols on each
   of two channels), because Icarus Verilog runs it at about four cycles per
   second. In an earlier run of that test, never repeated, one output beat was
@@ -211,5 +216,9 @@ Each figure below was measured by the make target named with it.
   the testbench then lost its place in that channel. It is not explained.
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
-- The testbench keeps `SAL_NETLIST` guards around its monitors of internal
-  nets from an earlier Verilator netlist build, which no target uses now.
+- `SAL_NETLIST` guards from an earlier Verilator netlist build remain around
+  monitors in `dv/top/sal_acq_tests.svh` and `dv/top/sal_scenario_tests.svh`;
+  no target defines it now.
+- The model check runs on seed 1, which reaches every cover point of the
+  model testbench. Seed 2 matches on every symbol but reaches no rotated-grid
+  declaration.
