@@ -3,9 +3,7 @@
 // ============================================================================
 
 `ifndef SAL_ASAP7
-`ifndef SAL_NETLIST
 `define SAL_BEHAVIOURAL_CONTEXT
-`endif
 `endif
 
 // Channel numbers are passed as int and register words are read by field.
@@ -75,7 +73,6 @@ longint unsigned acq_lock_since[NUM_CHANNELS];
 longint unsigned acq_rises     [NUM_CHANNELS] [$];
 longint unsigned acq_falls     [NUM_CHANNELS] [$];
 
-`ifndef SAL_NETLIST
 // RTL retire records of the traced channels
 retire_t acq_retired[NUM_CHANNELS][$];
 
@@ -85,7 +82,6 @@ always @(posedge harness.clk) begin
     acq_retired[harness.dut.retire.channel].push_back(harness.dut.retire);
   end
 end
-`endif
 
 function automatic bit acq_is_test();
   return test_name inside {"acquire", "acquire16", "false_lock", "false_acq", "mode_change", "paper", "ser",
@@ -348,8 +344,6 @@ task automatic acq_deposit_rotation(input int unsigned channel, output longint u
   // The deposit reaches the behavioural RAM only; the macro build has no array
 `ifdef SAL_ASAP7
   fail("taps deposit needs the behavioural context RAM, not the macro build");
-`elsif SAL_NETLIST
-  fail("taps deposit needs the behavioural context RAM, not a netlist");
 `endif
   board.model[channel].read_taps(model_taps);
   for (int unsigned r = 0; r < NUM_ROWS; r++) begin
@@ -1149,7 +1143,6 @@ task automatic test_paper();
     sum = '0;
     foreach (board.trace[c][k]) begin
       result = board.trace[c][k];
-`ifndef SAL_NETLIST
       if (k >= acq_retired[c].size() || acq_retired[c][k].flags != result.flags
           || acq_retired[c][k].state != result.state) begin
         if (retire_differ < 5) begin
@@ -1158,7 +1151,6 @@ task automatic test_paper();
         end
         retire_differ++;
       end
-`endif
       if (result.init != INIT_NONE) begin
         sum = '0;
       end
@@ -1189,7 +1181,6 @@ task automatic test_paper();
                 result.theta_before, result.symbol.lock);
     end
     $fclose(handle);
-`ifndef SAL_NETLIST
     if (acq_retired[c].size() != board.trace[c].size()) begin
       acq_fail($sformatf(
                "channel %0d: %0d symbols retired by the RTL, %0d by the model",
@@ -1198,7 +1189,6 @@ task automatic test_paper();
                board.trace[c].size()
                ));
     end
-`endif
     $display(
         "MEASURE ch%02d paper_symbols %0d running_sum_breaks %0d retire_differ %0d first_lock %0d",
         c, board.trace[c].size(), breaks, retire_differ, acq_first_lock[c]);

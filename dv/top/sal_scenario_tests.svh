@@ -459,8 +459,6 @@ longint unsigned push_cycles[NUM_CHANNELS][$];
 longint unsigned pop_cycles[NUM_CHANNELS][$];
 longint unsigned reset_cycles[NUM_CHANNELS][$];
 
-// The partition model watches internal nets, which a netlist does not have
-`ifndef SAL_NETLIST
 initial begin
   forever begin
     @(tick);
@@ -480,7 +478,6 @@ initial begin
     end
   end
 end
-`endif
 
 // Overflow count of one channel when pushes take effect push_delay cycles
 // and pops pop_delay cycles after they are seen, pops first within a cycle

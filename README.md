@@ -216,9 +216,6 @@ declaration, and were not measured again after it.
   the testbench then lost its place in that channel. It is not explained.
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
-- `SAL_NETLIST` guards from an earlier Verilator netlist build remain around
-  monitors in `dv/top/sal_acq_tests.svh` and `dv/top/sal_scenario_tests.svh`;
-  no target defines it now.
 - The model check runs on seed 1, which reaches every cover point of the
   model testbench. Seed 2 matches on every symbol but reaches no rotated-grid
   declaration.
