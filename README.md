@@ -69,8 +69,10 @@ make -j6 lint coverage test elab formal mutants
 
 This is the command that continuous integration runs through `.ci/run`,
 which installs ccache, NumPy and SciPy where they are missing. A clean clone
-with an empty HOME ran it in 26 minutes (1,532 s) on this machine while a layout
-and a synthesis shared its eight cores. The test builds compile through
+with an empty HOME ran it in 55 minutes (3,322 s) on this machine while the
+layout of the context took four of its eight cores and, for the first half
+hour, a synthesis took one more. The suite has not been timed on an idle
+machine since its last four tests were added. The test builds compile through
 ccache with the cache in the build folder, so the coverage and mutant builds
 of one run compile only the files that their own flags or change make new,
 and the mutants start after their tests have passed on the unchanged RTL.
@@ -130,10 +132,10 @@ declaration, and were not measured again after it.
 | 16-QAM at +-100 kHz, 64-, 128- and 256-QAM at +-100 kHz, documents' channel | each acquires | 16-QAM locks at 1,727 and 1,919 symbols; 64- to 256-QAM do not lock in 8,000 symbols | `make qam` (`acq_qam`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 6,847 symbols (one declaration), at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo at 6,079 and 7,039; 256-QAM at 0 kHz without echo does not lock | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | eight of eight; 128-QAM at 831 to 4,799 symbols, 256-QAM at 6,527 and 1,791 | `make qam` (`acq_qam_set`) |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.0% of lines, 98.9% of branches, twelve of twelve points | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.0% of lines, 98.4% of branches, twelve of twelve points | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
-| Worst setup slack, slow corner, data pins, before placement | no negative slack | +909.7 ps, no failing endpoint | `make synth` |
-| Standard cells and area of the full-size block | | 483,585 cells, 70,471.8 um2, 23 macros | `make synth` |
+| Worst setup slack, slow corner, data pins, before placement | no negative slack | +909.7 ps, no failing endpoint, on the design before the AGC rounding and the last lock detector change | `make synth` |
+| Standard cells and area of the full-size block | | 483,585 cells, 70,471.8 um2, 23 macros, on the same design | `make synth` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, from the first reset cycle | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels | every symbol | 240 of 240, 5,631 cycles in 27 minutes, on the netlist from before the rotated-grid statistic | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; all four with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer` |
@@ -205,7 +207,9 @@ declaration, and were not measured again after it.
   input register and RAM data pin missed hold by up to 357 ps against the 50
   ps minimum input delay, and 11,549 hold buffers reached the flow's limit;
   its second run takes the inputs as launched 300 ps behind the clock tree
-  (`SAL_LAUNCH_LATENCY`) and CONTEXT_RESULT The front end (66,739 cells),
+  (`SAL_LAUNCH_LATENCY`), passed clock tree repair with 1,963 hold buffers and
+  was still in detailed routing, with 13,394 violations in its first repair
+  pass, when this list was written. The front end (66,739 cells),
   control (54,968) and carrier (86,098 before the last lock detector change)
   are over the machine's limit of about 60,000 cells and have no reduced size
   defined. Cell counts are from the flow's synthesis of each unit.
@@ -216,6 +220,8 @@ declaration, and were not measured again after it.
   the testbench then lost its place in that channel. It is not explained.
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
+- Continuous integration took 55 minutes in its last run, against the aim of
+  half an hour, with a layout sharing the machine (see Use).
 - The model check runs on seed 1, which reaches every cover point of the
   model testbench. Seed 2 matches on every symbol but reaches no rotated-grid
   declaration.
