@@ -376,8 +376,8 @@ component. The gated error ``g`` keeps ``e`` in components whose flag is set and
 is zero elsewhere.
 
 During the equalizer hold both flags are forced clear: when the symbol's
-``age`` (5.1) is below ``EQ_HOLD``, ``f.i = f.q = 0`` and ``g = 0`` whatever the
-signs. A forced-clear flag is an ordinary clear flag everywhere else, so the
+``age`` (5.1) is below ``EQ_HOLD``, or the symbol is searching (4.7),
+``f.i = f.q = 0`` and ``g = 0`` whatever the signs. A forced-clear flag is an ordinary clear flag everywhere else, so the
 next slot applies neither the LMS term nor the leakage and the update-rate
 count does not include it. The hold keeps the centre spike while the carrier
 loop pulls in, and ``EQ_HOLD = 0`` disables it.
@@ -421,9 +421,14 @@ of the imaginary part of the unit vector ``u / |u|``::
 of three forms, chosen per symbol from the loop mode and the ``tracking`` bit
 at the start of the symbol::
 
-    gain-one:  theta' = wrap24(theta + E)
+    gain-one:  theta' = wrap24(theta + E + inc)
     PI:        integ' = wrap24(integ + (E >>> ki))
                theta' = wrap24(theta + (E >>> kp) + integ')
+
+``inc`` is ``integ`` in ``AUTO_GAIN1`` and zero in ``ACQ``, so ``ACQ`` is the
+documents' loop exactly and ``AUTO_GAIN1`` adds the search's seed as a fixed
+per-symbol increment (4.7.5). A searching symbol takes neither form, because
+its loop is frozen (4.7.5).
 
 .. list-table:: Loop form and gains by mode
    :header-rows: 1
@@ -452,13 +457,243 @@ at the start of the symbol::
 ``tracking`` is set at initialization when the mode is ``TRK`` and at lock in
 ``AUTO`` and ``AUTO_GAIN1`` (5.1). In ``AUTO`` the gear shift at lock changes
 only the gains: both gain sets act on the same integrator, so the frequency
-estimate carries over. In ``AUTO_GAIN1`` the integrator is seeded at lock from
-the mean detector output of the last lock window, because the gain-one loop
-has no integrator of its own.
+estimate carries over. In ``AUTO_GAIN1`` the mean detector output of the last
+lock window is added to the integrator at lock, because the gain-one loop
+lags by the part of the offset that its fixed increment does not cover.
 
 In gain-one form the phase accumulator is exactly the running sum of detector
 outputs, which is the documents' recursion for the rotated boundary. Symbol
 ``k`` is derotated with ``theta(k)`` and produces ``theta(k+1)``.
+
+4.7 Frequency Search
+--------------------
+
+The decision-directed loop pulls the frequency in only once the eye is open.
+A channel in ``AUTO`` or ``AUTO_GAIN1`` therefore first estimates its carrier
+offset from the fourth power of its equalizer output, with the loop frozen,
+and starts its loop from that estimate. ``ACQ`` and ``TRK`` never search.
+The search runs after every initialization (6) when ``SEARCH_EN`` is set, and
+its timing is fixed by the symbol ``age`` of 5.1 alone, so the seed and the
+symbol that applies it depend only on the channel's own samples.
+
+.. list-table:: Search constants
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``N``
+     - 256
+     - capture entries and FFT points
+   * - ``D``
+     - 4
+     - symbols summed into one entry
+   * - ``B``
+     - 8
+     - bits per entry component
+   * - ``CAPTURE_SHIFT``
+     - 5
+     - rounding shift of an entry
+   * - ``L``
+     - 704
+     - symbols from the end of the capture to the seed
+   * - ``A0``
+     - ``SEARCH_START``
+     - age of the first captured symbol (reset value 256)
+   * - ``A_END``
+     - ``A0 + N * D - 1``
+     - age of the last captured symbol (symbol ``S``)
+   * - ``A_SEED``
+     - ``A_END + L``
+     - age of the symbol that applies the seed (symbol ``S + L``)
+
+A symbol is *searching* when its mode is ``AUTO`` or ``AUTO_GAIN1``,
+``SEARCH_EN`` is set and its ``age`` at the start of the symbol is at most
+``A_SEED``. ``SEARCH_START`` is 10 bits wide, so ``A_SEED`` is at most 2,750
+and the 12-bit ``age`` never saturates before it. Both registers are static
+(writable only while every channel is disabled), so a search never sees them
+change.
+
+4.7.1 Fourth Power and Ring Weight
+..................................
+
+Every symbol forms the ring-weighted fourth power of its equalizer output
+``Z`` (3.3). Codes above 256-QAM use the 16-QAM constants::
+
+    p.i = Z.i * Z.i - Z.q * Z.q
+    p.q = 2 * Z.i * Z.q
+    m   = Z.i * Z.i + Z.q * Z.q                    (unsigned)
+    s.i = sat18(round(p.i, 13))
+    s.q = sat18(round(p.q, 13))
+    f.i = sat16(round(s.i * s.i - s.q * s.q, 18))
+    f.q = sat16(round(2 * s.i * s.q, 18))
+    r   = min(((m >> 12) * RING_K[qam] + 2^18) >> 20, 63)
+    v   = RING_SIGN[qam][r] * f                    (per component)
+
+``r`` is the index of the nearest ring of the grid, ``|a|^2 = 8r + 2`` grid
+units squared, because ``RING_K = round(2^32 / (8 G^2))``. The weight of a
+ring is the sign of the sum of ``Re(a^4)`` over the constellation points on
+it, and 0 for a ring with no point or a zero sum. Weighting each ring by that
+sign makes every ring add to the tone at four times the offset, where the
+plain fourth power lets the rings of a cross or a large square cancel (for
+32-QAM the weighted mean is 0.63 of ``E|a|^4`` against 0.19 unweighted).
+
+.. list-table:: Ring constants, ``RING_SIGN`` from ring 0 upwards (``+`` is +1, ``-`` is -1, ``0`` is 0; rings not listed are 0)
+   :header-rows: 1
+
+   * - Constellation
+     - ``RING_K``
+     - ``RING_SIGN``
+   * - 16-QAM
+     - 66
+     - ``-+-``
+   * - 32-QAM
+     - 131
+     - ``-+-+-``
+   * - 64-QAM
+     - 275
+     - ``-+-+-0+-0-00-``
+   * - 128-QAM
+     - 537
+     - ``-+-+-0+-0-++--0+-0-00-``
+   * - 256-QAM
+     - 1115
+     - ``-+-+-0+-0-++--0+-0-0-++0+-0-++--00-0-0-000--00000-000000-``
+
+4.7.2 Capture
+.............
+
+A searching symbol with ``A0 <= age <= A_END`` adds ``v`` to the channel's
+capture sum. With ``n = (age - A0) >> 2`` the entry index and
+``d = (age - A0) & 3`` the symbol within the entry::
+
+    t = cap_sum + v                                (18 bits per component)
+    if d < 3:
+        cap_sum = t
+    else:
+        e       = sat8(round(t, CAPTURE_SHIFT))    (per component)
+        cap_sum = 0
+        if (n & 3) < 3:
+            cap_word[n & 3] = e
+        else:
+            write capture word n >> 2 = {e, cap_word[2], cap_word[1], cap_word[0]}
+            if n == N - 1:
+                queue the search request
+
+An entry is 16 bits, ``e.i`` in bits 7:0 and ``e.q`` in bits 15:8, and entry
+``j`` of a word sits in bits ``16j + 15 : 16j``. The capture of a channel is
+therefore written as 64 whole words of 64 bits, one per four entries, and the
+symbol ``S`` (``age = A_END``) writes the last word and queues the request.
+Symbols outside the capture leave ``cap_sum`` and ``cap_word`` unchanged.
+
+4.7.3 FFT
+.........
+
+The engine loads the 256 entries as ``x[n].i = e.i * 2^7`` and
+``x[n].q = e.q * 2^7`` (16 bits) and runs an in-place radix-2
+decimation-in-frequency FFT of eight stages. Stage ``st`` (0 to 7) has span
+``h = 128 >> st`` and runs the butterflies ``j = 0`` to 127 with::
+
+    p = ((j >> (7 - st)) << (8 - st)) | (j & (h - 1))
+    k = (j & (h - 1)) << st
+    a = x[p]
+    b = x[p + h]
+    x[p].i     = (a.i + b.i + 1) >>> 1
+    x[p].q     = (a.q + b.q + 1) >>> 1
+    t          = a - b                              (17 bits per component)
+    x[p + h].i = sat16(round(t.i * WR[k] - t.q * WI[k], 15))
+    x[p + h].q = sat16(round(t.i * WI[k] + t.q * WR[k], 15))
+
+The twiddles are ``WR[k] = rnd(16384 * cos(2 pi k / 256))`` and
+``WI[k] = rnd(-16384 * sin(2 pi k / 256))`` for ``k`` from 0 to 127, 16-bit
+signed, where ``rnd`` rounds to the nearest integer (no value of the table is
+a tie). The order in which butterflies of one stage run does not change the
+result. After the last stage ``x[i]`` holds bin ``bitrev8(i)``, the DFT
+``X[b] = sum over n of x[n] * exp(-j 2 pi b n / 256)`` scaled by ``2^-8``
+and rounded at every stage. The halving keeps every component within 16
+bits, and the clamp of the twiddle product only acts on rounding at full
+scale.
+
+4.7.4 Peak and Seed
+...................
+
+The power of each bin is ``P = X.i^2 + X.q^2`` (unsigned, 31 bits). The bin
+``b`` is read as a signed 8-bit index in natural order, so bin 128 reads as
+-128 and bin 255 as -1. The peak is the bin of largest ``P``, and of equal
+powers the smaller signed index wins. The seed is the per-symbol phase step of
+the peak::
+
+    seed = wrap24(b * 2^12)                        (b sign-extended)
+
+``2^12`` is ``2^24 / (4 N D)``, because the fourth power turns at four times
+the offset and an entry spans ``D`` symbols, so the bin spacing is
+``1 / (4 N D)`` of a cycle per symbol (1.22 kHz at 5 Msym/s) and the range
+is plus and minus ``1 / (8 D)`` (11.25 degrees per symbol) against the
+``pi/18`` capture bound.
+
+4.7.5 Frozen Loop and Seed
+..........................
+
+A searching symbol is processed as any other symbol for its output, decision,
+flags and tap update, with these exceptions:
+
+* The phase loop of 4.6 is frozen: ``theta' = theta`` and ``integ' = integ``.
+* The equalizer hold of 4.4 applies, whatever ``EQ_HOLD``.
+* The lock detector of 5.1 is not run: every field it updates keeps its
+  value except ``age``, which counts as usual, and the symbol ends no window
+  and makes no declaration. ``locked`` therefore stays clear and the symbol
+  leaves unlocked.
+
+The symbol with ``age = A_SEED`` reads the seed-table entry of its channel
+(4.7.6). When the entry is present and belongs to the channel's current
+search epoch, the symbol writes ``integ' = seed``, ``seeded' = 1`` and
+``seed_bin' = b``. Otherwise, which a correct design never does, it writes
+``integ' = 0`` and leaves ``seeded`` clear. ``theta`` keeps its value.
+
+From the next symbol the loop runs in the form of 4.6. ``AUTO`` runs its PI
+loop on the acquisition gains from the seeded integrator. ``AUTO_GAIN1`` runs
+the gain-one loop with ``integ`` as a fixed increment,
+``theta' = wrap24(theta + E + integ)``, and at lock adds the mean detector
+output of the last lock window to ``integ`` (5.1). The lock detector's windows
+start at the symbol after ``A_SEED``, so ``acq_windows``, the plateau arming
+and the acquisition timeout count from there.
+
+4.7.6 Search Epoch and Seed Table
+.................................
+
+Each channel has a 10-bit search epoch, advanced by one (wrapping) at every
+pick that applies an initialization of any kind. The capture writes and the
+request of a symbol carry the epoch of its slot, and the engine writes the
+channel's seed-table entry with the epoch of the request it served. The
+engine serves requests in order. It skips a request whose epoch differs from
+the channel's current epoch when the request reaches the head of the queue,
+and it discards the result of a request whose epoch differs when the result
+is ready, so a request made stale by an initialization never writes the
+table. A read of a stale capture may meet a write of the channel's new
+capture on one word, and its result is discarded.
+
+The epoch cannot wrap onto a stale request. A request is served within
+21,760 cycles of being queued (4.7.7), and picks of one channel are at least
+33 cycles apart, so at most 660 initializations can pass while it waits,
+fewer than the 1,024 values of the epoch.
+
+4.7.7 Seed Latency
+..................
+
+``L`` covers the worst case of the engine. Its service time is at most
+``C = 1,280`` cycles per request, from taking the request off the queue to
+writing the seed table (capture read, eight stages each with its pipeline
+drain, and the peak). A channel queues at most one request per 1,024 symbols,
+at least 33,792 cycles, which is longer than the queue can take to drain, so
+the queue holds at most one request per channel. The worst case for a
+channel is a request queued behind fifteen others and one request in
+service, 17 C = 21,760 cycles. The channel of interest advances at most one
+symbol per 33 cycles, the shortest turnaround of the scheduler (below the
+36-cycle budget, so the bound is derived at 33 rather than 36). The seed of
+symbol ``S`` is therefore written at most 660 symbols after ``S``. The
+carrier reads the table in the seed symbol's slot, before its retire, and
+``L = 704`` leaves 44 symbols (1,452 cycles) for the request's path from the
+retire of ``S`` to the queue and from the table to that read.
 
 5 Lock Detector
 ===============
@@ -583,11 +818,13 @@ in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
             tracking = 1
         if loop_mode == AUTO_GAIN1:
             tracking = 1
-            integ    = seed
+            integ    = wrap24(integ + seed)
 
-``pwr_hist[0]`` is the newest completed window. When the integrator is seeded,
-the seed replaces the integrator value that the phase loop of 4.6 produced for
-this symbol, and ``theta`` keeps the value the loop produced. A declaration
+``pwr_hist[0]`` is the newest completed window. When the integrator is seeded
+at lock, the sum replaces the integrator value that the phase loop of 4.6
+produced for this symbol (in gain-one form, the value at the start of the
+symbol), and ``theta`` keeps the value the loop produced. A searching symbol
+(4.7) skips every step above except the ``age`` count. A declaration
 wins over a lock on the same symbol. ``qt`` of the symbol that ends a window
 uses ``eps_mean`` as it was at the start of the symbol, so the new value first
 applies to the next window.
@@ -693,7 +930,7 @@ the symbol that follows it. Other channels are not affected.
      - 64
    * - ``ACQ_TIMEOUT``, in 256-symbol windows
      - 8
-     - 32
+     - 64
 
 .. list-table:: Start-up aids (global registers)
    :header-rows: 1
@@ -709,6 +946,12 @@ the symbol that follows it. Other channels are not affected.
      - 10
    * - ``EQ_HOLD``, symbols
      - 12
+     - 256
+   * - ``SEARCH_EN``
+     - 1
+     - 1
+   * - ``SEARCH_START``, symbols
+     - 10
      - 256
 
 The reset values of the thresholds, the aids and the acquisition gains were set
@@ -867,10 +1110,15 @@ is the first symbol processed with the initial context.
    * - ``age``
      - zero
      - zero
+   * - ``cap_sum``, ``cap_word``, ``seeded``, ``seed_bin``
+     - zero
+     - zero
 
 ``tracking`` is initialized to one when the loop mode is ``TRK`` and to zero
 otherwise, so a ``TRK`` channel tracks from its first symbol. Every
-initialization starts the equalizer hold again.
+initialization starts the equalizer hold again, advances the channel's search
+epoch (4.7.6) and, in ``AUTO`` and ``AUTO_GAIN1`` with ``SEARCH_EN`` set,
+starts a new frequency search.
 
 A committed change of ``loop_mode`` or ``qam`` requests a reacquire at the
 pick that applies it, because the loop and lock state of the old mode do not

@@ -55,6 +55,9 @@ channel's symbols and sends them to the sink. Control holds the registers.
    * - Carrier and slicer
      - ``sal_carrier``
      - nothing between symbols
+   * - Frequency search
+     - ``sal_freq_search``
+     - capture RAM, request queue, FFT work memory, seed table
    * - Egress
      - ``sal_egress``
      - per-channel queues, sink credits, block timers
@@ -221,6 +224,22 @@ widths come from ``sal_pkg``.
      - Egress
      - Control
      - drop counts per cycle, blocked state
+   * - ``search_epoch``
+     - 16 x ``epoch_t``
+     - Context manager
+     - Frequency search
+     - registered, advanced in the cycle the slot of an initializing pick
+       leaves the context manager
+   * - ``capture_wr``
+     - ``capture_wr_t``
+     - Carrier
+     - Frequency search
+     - valid with ``retire``, one capture word
+   * - ``seed_table``
+     - 16 x ``seed_entry_t``
+     - Frequency search
+     - Carrier
+     - registered
 
 A symbol is stale when its ``gen`` differs from ``chan_ctl.gen`` of its channel
 at retire, or when it retires in its channel's reset cycle (the generation
@@ -338,6 +357,44 @@ for the rotated-grid statistic (``trial_pos64`` and ``trial_neg64`` of 28 bits
 each and the 2-bit ``trial_run``), and by 12 bits more for the gain-one lag
 (``eps_mean``).
 
+8.1 Frequency Search
+--------------------
+
+The carrier forms the ring-weighted fourth power of ``Z`` beside the detector
+in a pipeline of its own (``sal_search_capture``): the squares and the ring
+index product, then the fourth-power products, then the weight and the
+capture sum, each product registered before it is combined. It reads the
+capture sum and the three pending entries from the slot header and returns
+them in the next state, and the symbol that completes a capture word sends
+it with its retire on ``capture_wr``. The retire latency and the turnaround
+do not change.
+
+``sal_freq_search`` writes the words into a 1,024 x 64 capture RAM (row
+``64c + word`` for channel ``c``), and the word that ends a capture also
+pushes ``{channel, epoch}`` into a sixteen-entry request queue. One engine
+serves the queue in order. It drops a head entry whose epoch is no longer
+the channel's current epoch, and for a current one reads the channel's 64
+words, loads the FFT work memory, runs the eight stages through one butterfly
+pipeline at one butterfly per cycle, and feeds the squared magnitudes of the
+last stage to a running maximum. The work memory is two banks of 128 entries,
+an entry's bank being the parity of its index, so the two operands of every
+butterfly, and its two results, fall in different banks. Each stage drains
+its pipeline before the next stage reads. When the peak is known and the
+request is still current, the engine writes the channel's seed-table entry.
+The service time of one request is at most 1,280 cycles, which the seed
+latency of the algorithm specification, section 4.7.7, relies on and the unit
+testbench measures.
+
+A read of a stale capture can meet a write of the same channel's new capture
+on one row. The read's result is discarded, so the RAM wrapper's collision
+check is given an exemption for reads whose epoch is stale, and for no other
+read.
+
+At the seed symbol the carrier reads the channel's seed-table entry a few
+stages before retire and writes the seed into the retiring state, so the
+state array keeps its one writer. An assertion checks that the entry is
+valid and carries the slot's epoch.
+
 9 Egress
 ========
 
@@ -361,8 +418,14 @@ interface specification.
    * - Context RAM
      - 48 x 960
      - 15 x ``fakeregfile_64x64``
+   * - Capture RAM
+     - 1024 x 64, four entries per word, whole-word writes
+     - 8 x ``fakeregfile_128x64``
+   * - FFT work memory
+     - two banks of 128 x 64, one complex value per word
+     - 2 x ``fakeregfile_128x64``
 
-Both sit behind ``sal_ram_1r1w``. The state array, row prefetch stages,
+All four sit behind ``sal_ram_1r1w``. The state array, row prefetch stages,
 front-end state, T/2 FIFOs and queues are flops.
 
 A register file defines no result for a read of the row being written, so no

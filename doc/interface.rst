@@ -571,6 +571,41 @@ A sample's overflow and discard events reach ``CNT_OVERFLOW``, ``CNT_DISCARD``,
 transfer cycle, and that cycle is the one compared with the completion cycle of
 a clearing write.
 
+4.6 Frequency Search
+--------------------
+
+A channel in ``AUTO`` or ``AUTO_GAIN1`` searches for its carrier offset after
+every initialization when ``SEARCH_EN`` is set (the algorithm specification,
+section 4.7). Its symbols leave unlocked until the seed is applied, 2,752
+symbols after the initialization at the reset value of ``SEARCH_START``.
+``SEED`` then shows the peak bin, from which software can read the measured
+offset as ``bin * rate / 4096``. An initialization of any kind advances the
+channel's search epoch, which settles every case where it meets a search, as
+the table below gives.
+
+.. list-table:: Initialization landing during a search
+   :header-rows: 1
+
+   * - Initialization lands
+     - Outcome
+   * - during the capture
+     - the capture restarts from the initialization, the words already
+       written are overwritten by the new capture
+   * - while the request waits in the queue
+     - the request is dropped when it reaches the head of the queue, the
+       new capture queues its own request
+   * - while the request is in service
+     - the engine finishes and discards the result, the seed table keeps
+       its entry, which belongs to an older epoch and is never applied
+   * - after the seed was written, before the seed symbol
+     - the entry belongs to an older epoch and is never applied
+
+The initialization kinds are enable, per-channel reset, reacquire by
+``REACQ`` or by a declaration, and a committed change of ``loop_mode`` or
+``qam``. A commit that changes only the rate, step sizes, leak, reference
+tap, gains or ``auto_reacq`` does not initialize the channel and does not
+touch its search. No case changes another channel's search.
+
 5 Flow Control and Errors
 =========================
 

@@ -64,6 +64,33 @@ package sal_pkg;
   localparam int unsigned EPS_MEAN_W = 12;
   localparam int unsigned AID_COUNT_W = 12;
 
+  // Frequency search
+  localparam int unsigned SEARCH_N = 256;
+  localparam int unsigned SEARCH_N_W = $clog2(SEARCH_N);
+  localparam int unsigned SEARCH_D = 4;
+  localparam int unsigned SEARCH_D_W = $clog2(SEARCH_D);
+  localparam int unsigned SEARCH_SYMBOLS = SEARCH_N * SEARCH_D;
+  localparam int unsigned SEARCH_START_W = 10;
+  localparam int unsigned SEED_LATENCY = 704;
+  localparam int unsigned SEARCH_CYCLES_MAX = 1280;
+  localparam int unsigned SEED_SHIFT = PHASE_W - $clog2(4 * SEARCH_SYMBOLS);
+  localparam int unsigned EPOCH_W = 10;
+  localparam int unsigned FOURTH_W = 16;
+  localparam int unsigned CAPTURE_SUM_W = 18;
+  localparam int unsigned CAPTURE_W = 8;
+  localparam int unsigned CAPTURE_SHIFT = 5;
+  localparam int unsigned CAPTURE_PER_WORD = 4;
+  localparam int unsigned CAPTURE_WORDS = SEARCH_N / CAPTURE_PER_WORD;
+  localparam int unsigned CAPTURE_WORD_IDX_W = $clog2(CAPTURE_WORDS);
+  localparam int unsigned CAPTURE_DEPTH = NUM_CHANNELS * CAPTURE_WORDS;
+  localparam int unsigned FFT_W = 16;
+  localparam int unsigned FFT_IN_SHIFT = 7;
+  localparam int unsigned TWIDDLE_W = 16;
+  localparam int unsigned BIN_POWER_W = 2 * FFT_W - 1;
+  localparam int unsigned RING_W = 6;
+  localparam int unsigned RING_K_W = 11;
+  localparam int unsigned NUM_RINGS = 1 << RING_W;
+
   // --------------------------------------------------------------------------
   // Algorithm constants
   // --------------------------------------------------------------------------
@@ -150,6 +177,51 @@ package sal_pkg;
   };
   localparam logic [LEVEL_W:0] QAM_LEVELS[5] = '{5'd4, 5'd6, 5'd8, 5'd12, 5'd16};
 
+  // Ring index scale per constellation, round(2^32 / (8 G^2))
+  localparam logic [RING_K_W-1:0] QAM_RING_K[5] = '{
+      RING_K_W'(66),
+      RING_K_W'(131),
+      RING_K_W'(275),
+      RING_K_W'(537),
+      RING_K_W'(1115)
+  };
+
+  // Ring weights of the fourth power: 2'b01 is +1, 2'b11 is -1, 2'b00 is 0.
+  // Ring r holds the points with |a|^2 = 8r + 2 grid units squared, and its
+  // weight is the sign of the sum of Re(a^4) over them.
+  typedef logic [4:0][NUM_RINGS-1:0][1:0] ring_sign_table_t;
+
+  function automatic ring_sign_table_t ring_sign_table();
+    ring_sign_table_t weights;
+    int               sums      [NUM_RINGS];
+    int               levels;
+    int               magnitude;
+    int               real_part;
+    bit               corner;
+    for (int code = 0; code < 5; code++) begin
+      levels = (code == 0) ? 4 : (code == 1) ? 6 : (code == 2) ? 8 : (code == 3) ? 12 : 16;
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        sums[ring] = 0;
+      end
+      for (int i = 1 - levels; i < levels; i += 2) begin
+        for (int q = 1 - levels; q < levels; q += 2) begin
+          magnitude = i * i + q * q;
+          real_part = (i * i - q * q) * (i * i - q * q) - 4 * i * i * q * q;
+          corner = (code == 1 && i * i == 25 && q * q == 25) || (code == 3 && i * i >= 81 && q * q >= 81);
+          if (!corner) begin
+            sums[(magnitude-2)/8] += real_part;
+          end
+        end
+      end
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        weights[code][ring] = (sums[ring] > 0) ? 2'b01 : (sums[ring] < 0) ? 2'b11 : 2'b00;
+      end
+    end
+    return weights;
+  endfunction
+
+  localparam ring_sign_table_t QAM_RING_SIGN = ring_sign_table();
+
   // Decision-error power shift per constellation, to 32-QAM grid units
   localparam int unsigned ERR_POWER_W = 21;
   localparam logic [3:0] QAM_PWR_SHIFT[5] = '{4'd11, 4'd10, 4'd9, 4'd8, 4'd7};
@@ -163,6 +235,8 @@ package sal_pkg;
   // --------------------------------------------------------------------------
   typedef logic [CH_W-1:0] chan_t;
   typedef logic [GEN_W-1:0] gen_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic signed [SEARCH_N_W-1:0] bin_t;
 
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] q;
@@ -214,20 +288,22 @@ package sal_pkg;
 
   // Global fields, writable only while every channel is disabled
   typedef struct packed {
-    logic [AGC_TARGET_W-1:0] agc_target;
-    logic [23:0]             lock_var;
-    logic [25:0]             unlock_var;
-    logic [27:0]             lock_pwr;
-    logic [29:0]             unlock_pwr;
-    logic [3:0]              plateau_shift;
-    logic [15:0]             sat_limit;
-    logic [7:0]              acq_timeout;
-    logic [15:0]             block_timeout;
-    logic [AID_COUNT_W-1:0]  agc_fast_len;
-    logic [4:0]              agc_fast_shift;
-    logic [AID_COUNT_W-1:0]  eq_hold;
-    logic [AID_COUNT_W-1:0]  plateau_arm;
-    logic [2:0]              plateau_horizon;
+    logic [AGC_TARGET_W-1:0]   agc_target;
+    logic [23:0]               lock_var;
+    logic [25:0]               unlock_var;
+    logic [27:0]               lock_pwr;
+    logic [29:0]               unlock_pwr;
+    logic [3:0]                plateau_shift;
+    logic [15:0]               sat_limit;
+    logic [7:0]                acq_timeout;
+    logic [15:0]               block_timeout;
+    logic [AID_COUNT_W-1:0]    agc_fast_len;
+    logic [4:0]                agc_fast_shift;
+    logic [AID_COUNT_W-1:0]    eq_hold;
+    logic [AID_COUNT_W-1:0]    plateau_arm;
+    logic [2:0]                plateau_horizon;
+    logic                      search_en;
+    logic [SEARCH_START_W-1:0] search_start;
   } global_cfg_t;
 
   // The block's configuration as seen by the units
@@ -303,6 +379,17 @@ package sal_pkg;
     t2_t [ROW_TAPS-1:0]  delay;
   } ctx_row_t;
 
+  // Frequency search capture
+  typedef struct packed {
+    logic signed [CAPTURE_SUM_W-1:0] q;
+    logic signed [CAPTURE_SUM_W-1:0] i;
+  } capture_sum_t;
+
+  typedef struct packed {
+    logic signed [CAPTURE_W-1:0] q;
+    logic signed [CAPTURE_W-1:0] i;
+  } capture_entry_t;
+
   // Channel state held in the state array
   typedef struct packed {
     logic [PHASE_W-1:0]                      theta;
@@ -330,6 +417,10 @@ package sal_pkg;
     logic [1:0]                              trial_run;
     logic [7:0]                              acq_windows;
     logic signed [EPS_MEAN_W-1:0]            eps_mean;
+    capture_sum_t                            cap_sum;
+    capture_entry_t [CAPTURE_PER_WORD-2:0]   cap_word;
+    logic                                    seeded;
+    bin_t                                    seed_bin;
   } chan_state_t;
 
   // Slot header handed from the context manager to the engine and carrier
@@ -337,6 +428,7 @@ package sal_pkg;
     logic        valid;
     chan_t       channel;
     pick_ctl_t   ctl;
+    epoch_t      epoch;
     chan_state_t state;
     t2_pair_t    fresh;
   } slot_t;
@@ -391,6 +483,26 @@ package sal_pkg;
     gen_t    gen;
     symbol_t symbol;
   } egress_req_t;
+
+  // --------------------------------------------------------------------------
+  // Frequency search
+  // --------------------------------------------------------------------------
+  // One whole capture word, written at the retire of the symbol that ends it.
+  // The word that ends the capture also queues the channel's request.
+  typedef struct packed {
+    logic                                  valid;
+    chan_t                                 channel;
+    epoch_t                                epoch;
+    logic [CAPTURE_WORD_IDX_W-1:0]         word;
+    logic                                  last;
+    capture_entry_t [CAPTURE_PER_WORD-1:0] data;
+  } capture_wr_t;
+
+  typedef struct packed {
+    logic   valid;
+    epoch_t epoch;
+    bin_t   bin;
+  } seed_entry_t;
 
   // --------------------------------------------------------------------------
   // Per-channel events counted by Control
