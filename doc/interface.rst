@@ -576,8 +576,9 @@ a clearing write.
 
 A channel in ``AUTO`` or ``AUTO_GAIN1`` searches for its carrier offset after
 every initialization when ``SEARCH_EN`` is set (the algorithm specification,
-section 4.7). Its symbols leave unlocked until the seed is applied, 2,752
-symbols after the initialization at the reset value of ``SEARCH_START``.
+section 4.7). Its symbols leave unlocked until the seed is applied, and its loop runs from
+the 1,985th symbol after the initialization at the reset value of
+``SEARCH_START``.
 ``SEED`` then shows the peak bin, from which software can read the measured
 offset as ``bin * rate / 4096``. An initialization of any kind advances the
 channel's search epoch, which settles every case where it meets a search, as
