@@ -23,6 +23,7 @@ package sal_model_pkg;
   localparam int unsigned RESET_EQ_HOLD = 256;
   localparam int unsigned RESET_PLATEAU_ARM = 4095;
   localparam int unsigned RESET_PLATEAU_HORIZON = 4;
+  localparam int unsigned RESET_SEARCH_START = 256;
 
   localparam logic [31:0] RESET_CFG0 = 32'h0121_0000;
   localparam logic [31:0] RESET_CFG1 = 32'h0700_100F;
@@ -82,6 +83,8 @@ package sal_model_pkg;
     glb.eq_hold = AID_COUNT_W'(RESET_EQ_HOLD);
     glb.plateau_arm = AID_COUNT_W'(RESET_PLATEAU_ARM);
     glb.plateau_horizon = 3'(RESET_PLATEAU_HORIZON);
+    glb.search_en = 1'b0;
+    glb.search_start = SEARCH_START_W'(RESET_SEARCH_START);
     return glb;
   endfunction
 
