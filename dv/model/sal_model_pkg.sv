@@ -89,6 +89,7 @@ package sal_model_pkg;
   endfunction
 
   `include "sal_model_math.svh"
+  `include "sal_search_model.svh"
   `include "sal_fe_model.svh"
   `include "sal_engine_model.svh"
   `include "sal_chan_model.svh"
