@@ -180,6 +180,13 @@ sal_scheduler_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f
   rtl/sal_scheduler.sv dv/unit/scheduler/tb_sal_scheduler.sv
 sal_scheduler_ARGS  := +seed=1
 
+TESTS += sal_freq_search
+sal_freq_search_TOP   := tb_sal_freq_search
+sal_freq_search_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
+  rtl/sal_freq_search.sv dv/model/sal_model_pkg.sv dv/unit/search/tb_sal_freq_search.sv
+sal_freq_search_FLAGS := +incdir+dv/model +incdir+dv/unit/common
+sal_freq_search_ARGS  := +seed=1
+
 # Top-level tests. Stimulus is generated into the build folder from the case
 # files. The three tests share the binary built for top_smoke, and top_solo
 # runs every channel of mix16 alone and compares its output with mix16's.
