@@ -17,7 +17,10 @@ rotated-grid statistic found findings 23 to 26. The reviewers of that change
 worked their cases on the specification and on a floating-point check of
 their own with a perfectly equalized signal. A review of the fixes for
 findings 23 to 25 found findings 27 to 30, working on the specification and on
-longer noise runs of the floating-point model. Each row below is a fault
+longer noise runs of the floating-point model. The frequency search was
+reviewed before its design work with the measured acquisition results in
+hand (findings 31 to 35), and that review also corrected the tests of
+findings 1 and 19. Each row below is a fault
 that the reviewers showed with a failing case, the fix now in the design and
 the test or run that covers it. A finding without a fix is a known issue of
 the README.
@@ -296,3 +299,58 @@ the README.
      - low
      - Finding 24 now quotes the table and names each statistic.
      - none (text only)
+   * - 31
+     - The seed latency ``L`` was sized at 8 Msym/s. A backlogged channel is
+       picked once per turnaround (33 cycles in this design), and sixteen
+       requests behind one in service took about 1,100 cycles longer than the
+       ``L`` derived at 41.7 cycles a symbol, so the carrier would apply an
+       old table entry where the solo run gets the new one.
+     - high
+     - ``L`` is derived from the engine's full service time per request
+       (1,280 cycles at most, asserted) for seventeen requests, at one symbol
+       per 33 cycles, the scheduler's shortest turnaround rather than the
+       36-cycle budget: 660 symbols, and ``L = 704``. The carrier asserts
+       that the entry is present and current at the seed symbol.
+     - ``top_search_backlog``, ``sal_freq_search`` (sixteen requests at once,
+       service time measured against ``L``)
+   * - 32
+     - A 512-symbol capture on a plain 128-point grid lost about 8 dB of
+       peak margin against the 1,000-symbol study that motivated the search.
+     - high
+     - The capture takes the caps, ``N = 256`` entries of ``D = 4`` symbols
+       (1,024 symbols, 4 kbit per channel), and ``N``, ``D``, ``B`` and the
+       entry scale were checked on the floating-point model over the
+       acquisition set and two more seed sets with the capture formed as the
+       RTL forms it.
+     - ``make acquire``, the floating-point model on ``acq16``, ``acq16_b``
+       and ``acq16_c``
+   * - 33
+     - The peak bin was unsigned, so -60 kHz at 5 Msym/s read as bin 103 and
+       seeded +18.1 degrees per symbol.
+     - medium
+     - The bin is a signed index in natural order (bin 128 reads as -128)
+       and is sign-extended before the shift.
+     - ``sal_freq_search`` (a tone in every bin of both signs), the negative
+       offsets of ``make acquire`` and ``top_acquire``
+   * - 34
+     - Staleness was keyed on the reset generation, which a reacquire or a
+       commit does not advance, so a queued request of a channel committed to
+       another constellation posted a meaningless seed marked current.
+     - medium
+     - A 10-bit search epoch per channel, advanced at every initializing
+       pick, travels with capture writes, requests and table entries. The
+       engine drops a stale request at the head of the queue and discards a
+       stale result. A capture read is issued only while its request is
+       current, so a stale read never meets a new capture write and the RAM
+       needs no collision exemption, which the plan had allowed.
+     - ``top_search_stale``, ``sal_freq_search`` (stale requests queued and
+       in service)
+   * - 35
+     - An acquisition timeout of 8,192 symbols could restart 128- and
+       256-QAM runs, which may take 13,000 symbols, and every restart now
+       costs a frozen search.
+     - medium
+     - ``ACQ_TIMEOUT`` resets to 64 windows, counted from the seed, so the
+       backstop is 16,384 symbols after it.
+     - ``make qam`` with declarations counted
+
