@@ -385,10 +385,15 @@ The service time of one request is at most 1,280 cycles, which the seed
 latency of the algorithm specification, section 4.7.7, relies on and the unit
 testbench measures.
 
-A read of a stale capture can meet a write of the same channel's new capture
-on one row. The read's result is discarded, so the RAM wrapper's collision
-check is given an exemption for reads whose epoch is stale, and for no other
-read.
+The plan let a read of a stale capture meet a write of the same channel's new
+capture on one row and exempted such reads from the RAM wrapper's collision
+check. The engine instead issues a capture read only while its request's
+epoch is the channel's current epoch, and gives the request up at once
+otherwise. A new capture is written only after an initialization that
+advanced the epoch, so no capture read ever meets a write, and the
+wrapper's check needs no exemption. The register files define no result for
+such a read, and an exemption would have left the check unable to catch a
+real collision.
 
 At the seed symbol the carrier reads the channel's seed-table entry a few
 stages before retire and writes the seed into the retiring state, so the
