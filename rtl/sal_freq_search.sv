@@ -40,7 +40,8 @@ module sal_freq_search
   localparam int unsigned BUTTERFLIES = SEARCH_N / 2;
   localparam int unsigned BUTTERFLY_W = $clog2(BUTTERFLIES);
   localparam int unsigned STAGE_W = $clog2(SEARCH_N_W);
-  localparam int unsigned BANK_DEPTH = SEARCH_N / 2;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_DEPTH = SEARCH_N / BANKS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned BANK_WIDTH = 64;
   localparam int unsigned VALUE_W = 2 * FFT_W;
@@ -117,6 +118,13 @@ module sal_freq_search
     beats = (power > best_power) || ((power == best_power) && (bin < best_bin));
   endfunction
 
+  // Capture entry to work value
+  function automatic value_t widen(input capture_entry_t entry);
+    widen.i = FFT_W'(entry.i) <<< FFT_IN_SHIFT;
+    widen.q = FFT_W'(entry.q) <<< FFT_IN_SHIFT;
+  endfunction
+
+  // Bin held by a work index after the last stage
   function automatic bin_t bin_of(input index_t index);
     for (int unsigned bit_index = 0; bit_index < INDEX_W; bit_index++) begin
       bin_of[bit_index] = index[INDEX_W-1-bit_index];
@@ -216,7 +224,7 @@ module sal_freq_search
   logic                                   seed_write;
 
   tag_t          [          PEAK_STAGE:1] tag;
-  logic                                   load_read_q;
+  logic                                   load_fetch;
   logic                                   load_first_half;
   logic                                   load_second_half;
 
@@ -237,7 +245,7 @@ module sal_freq_search
   // The last of those writes may fall in the cycle of the first issue,
   // because the issue reads one cycle later.
   always_comb begin
-    pipe_drained = !load_read_q && !load_first_half;
+    pipe_drained = !load_fetch && !load_first_half;
     for (int unsigned position = READ_STAGE; position < WRITE_STAGE; position++) begin
       pipe_drained = pipe_drained && !tag[position].valid;
     end
@@ -321,14 +329,14 @@ module sal_freq_search
   // The macros are 64 bits wide, so each word holds one value and zero
   // padding. An index's bank is the parity of its bits, and the two indices
   // of a butterfly differ in one bit, so they always fall in both banks.
-  logic       [1:0]                 bank_wr_en;
-  bank_addr_t [1:0]                 bank_wr_addr;
-  value_t     [1:0]                 bank_wr_value;
-  logic       [1:0]                 bank_rd_en;
-  bank_addr_t [1:0]                 bank_rd_addr;
-  logic       [1:0][BANK_WIDTH-1:0] bank_rd_data;
+  logic       [BANKS-1:0]                 bank_wr_en;
+  bank_addr_t [BANKS-1:0]                 bank_wr_addr;
+  value_t     [BANKS-1:0]                 bank_wr_value;
+  logic       [BANKS-1:0]                 bank_rd_en;
+  bank_addr_t [BANKS-1:0]                 bank_rd_addr;
+  logic       [BANKS-1:0][BANK_WIDTH-1:0] bank_rd_data;
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     sal_ram_1r1w #(
         .DEPTH(BANK_DEPTH),
         .WIDTH(BANK_WIDTH)
@@ -360,12 +368,12 @@ module sal_freq_search
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_read_q      <= 1'b0;
+      load_fetch       <= 1'b0;
       load_first_half  <= 1'b0;
       load_second_half <= 1'b0;
     end else begin
-      load_read_q      <= capture_rd_en;
-      load_first_half  <= load_read_q;
+      load_fetch       <= capture_rd_en;
+      load_first_half  <= load_fetch;
       load_second_half <= load_first_half;
     end
   end
@@ -374,16 +382,11 @@ module sal_freq_search
     if (capture_rd_en) begin
       load_read_word <= load_word;
     end
-    if (load_read_q) begin
+    if (load_fetch) begin
       load_entry <= capture_rd_data;
       load_row   <= load_read_word;
     end
   end
-
-  function automatic value_t widen(input capture_entry_t entry);
-    widen.i = FFT_W'(entry.i) <<< FFT_IN_SHIFT;
-    widen.q = FFT_W'(entry.q) <<< FFT_IN_SHIFT;
-  endfunction
 
   assign load_write    = load_first_half || load_second_half;
   assign load_low_bank = (^load_row) ^ load_second_half;
@@ -395,14 +398,14 @@ module sal_freq_search
   // ==========================================================================
   // The span is 128 >> stage. The first index is the butterfly number with a
   // zero inserted at the span's bit, and the second index sets that bit.
-  index_t           issue_span;
-  index_t           issue_low_mask;
-  index_t           issue_number;
-  index_t           issue_first;
-  index_t           issue_second;
-  logic             issue_first_bank;
-  tag_t             issue_tag;
-  bank_addr_t [1:0] read_addr;
+  index_t                 issue_span;
+  index_t                 issue_low_mask;
+  index_t                 issue_number;
+  index_t                 issue_first;
+  index_t                 issue_second;
+  logic                   issue_first_bank;
+  tag_t                   issue_tag;
+  bank_addr_t [BANKS-1:0] read_addr;
 
   always_comb begin
     issue_number = INDEX_W'(butterfly);
@@ -436,17 +439,17 @@ module sal_freq_search
     end
   end
 
-  assign bank_rd_en   = {2{tag[READ_STAGE].valid}};
+  assign bank_rd_en   = {BANKS{tag[READ_STAGE].valid}};
   assign bank_rd_addr = read_addr;
 
   // ==========================================================================
   // Operands, sum and difference
   // ==========================================================================
-  value_t      [       1:0] operand;
+  value_t      [ BANKS-1:0] operand;
   value_t                   first_operand;
   value_t                   second_operand;
-  logic signed [DIFF_W-1:0] half_i;
-  logic signed [DIFF_W-1:0] half_q;
+  logic signed [DIFF_W-1:0] sum_i;
+  logic signed [DIFF_W-1:0] sum_q;
   twiddle_t                 rom_real;
   twiddle_t                 rom_imaginary;
 
@@ -459,8 +462,8 @@ module sal_freq_search
 
   assign first_operand = tag[ADD_STAGE].first_bank ? operand[1] : operand[0];
   assign second_operand = tag[ADD_STAGE].first_bank ? operand[0] : operand[1];
-  assign half_i = DIFF_W'(first_operand.i) + DIFF_W'(second_operand.i) + 1'b1;
-  assign half_q = DIFF_W'(first_operand.q) + DIFF_W'(second_operand.q) + 1'b1;
+  assign sum_i = DIFF_W'(first_operand.i) + DIFF_W'(second_operand.i) + 1'b1;
+  assign sum_q = DIFF_W'(first_operand.q) + DIFF_W'(second_operand.q) + 1'b1;
 
   sal_twiddle_rom u_twiddle_rom (
       .k (tag[ADD_STAGE].twiddle),
@@ -474,7 +477,7 @@ module sal_freq_search
   twiddle_t                             twiddle_imaginary;
 
   always_ff @(posedge clk) begin
-    half[PRODUCT_STAGE] <= '{i: half_i[DIFF_W-1:1], q: half_q[DIFF_W-1:1]};
+    half[PRODUCT_STAGE] <= '{i: sum_i[DIFF_W-1:1], q: sum_q[DIFF_W-1:1]};
     half[WRITE_STAGE:PRODUCT_STAGE+1] <= half[WRITE_STAGE-1:PRODUCT_STAGE];
     diff.i <= DIFF_W'(first_operand.i) - DIFF_W'(second_operand.i);
     diff.q <= DIFF_W'(first_operand.q) - DIFF_W'(second_operand.q);
@@ -522,13 +525,13 @@ module sal_freq_search
 
   always_comb begin
     if (load_write) begin
-      bank_wr_en       = 2'b11;
+      bank_wr_en       = '1;
       bank_wr_addr[0]  = {load_row, load_second_half};
       bank_wr_addr[1]  = {load_row, load_second_half};
       bank_wr_value[0] = load_low_bank ? load_high : load_low;
       bank_wr_value[1] = load_low_bank ? load_low : load_high;
     end else begin
-      bank_wr_en       = {2{butterfly_write}};
+      bank_wr_en       = {BANKS{butterfly_write}};
       bank_wr_addr[0]  = write_swap ? write_second_addr : write_first_addr;
       bank_wr_addr[1]  = write_swap ? write_first_addr : write_second_addr;
       bank_wr_value[0] = write_swap ? rotated : half[WRITE_STAGE];
@@ -615,7 +618,7 @@ module sal_freq_search
   // Upper halves of the work words are zero, the halving drops the sums' low
   // bits, and the squares' top bits are never set
   logic unused_bits;
-  assign unused_bits = ^{half_i[0], half_q[0], bank_rd_data[0][BANK_WIDTH-1:VALUE_W],
+  assign unused_bits = ^{sum_i[0], sum_q[0], bank_rd_data[0][BANK_WIDTH-1:VALUE_W],
                          bank_rd_data[1][BANK_WIDTH-1:VALUE_W],
                          square_first_i[SQUARE_W-1:BIN_POWER_W],
                          square_first_q[SQUARE_W-1:BIN_POWER_W],
