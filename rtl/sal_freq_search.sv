@@ -555,6 +555,7 @@ module sal_freq_search
   bin_t                    pair_bin;
   power_t                  peak_power;
   bin_t                    peak_bin;
+  logic                    peak_update;
   bin_t                    bin_first;
   bin_t                    bin_second;
 
@@ -565,7 +566,7 @@ module sal_freq_search
     square_second_q <= rotated.q * rotated.q;
   end
 
-  // Squares are below 2^30, so their low bits are exact
+  // A 16-bit square is at most 2^30, so its low bits are exact
   assign power_first_sum  = (BIN_POWER_W + 1)'(square_first_i[BIN_POWER_W-1:0]) +
       (BIN_POWER_W + 1)'(square_first_q[BIN_POWER_W-1:0]);
   assign power_second_sum = (BIN_POWER_W + 1)'(square_second_i[BIN_POWER_W-1:0]) +
@@ -585,6 +586,10 @@ module sal_freq_search
     pair_bin   <= pair_second_wins ? bin_second : bin_first;
   end
 
+  assign peak_update = tag[PEAK_STAGE].valid && tag[PEAK_STAGE].last_stage && beats(
+      pair_power, pair_bin, peak_power, peak_bin
+  );
+
   // The peak starts as bin 127 at zero power, which loses to or equals every
   // real candidate, so no first-candidate flag is needed.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -594,9 +599,7 @@ module sal_freq_search
     end else if (service_start) begin
       peak_power <= '0;
       peak_bin   <= BIN_MAX;
-    end else if (tag[PEAK_STAGE].valid && tag[PEAK_STAGE].last_stage && beats(
-            pair_power, pair_bin, peak_power, peak_bin
-        )) begin
+    end else if (peak_update) begin
       peak_power <= pair_power;
       peak_bin   <= pair_bin;
     end
@@ -616,7 +619,7 @@ module sal_freq_search
   end
 
   // Upper halves of the work words are zero, the halving drops the sums' low
-  // bits, and the squares' top bits are never set
+  // bits, and a square's top bit is never set
   logic unused_bits;
   assign unused_bits = ^{sum_i[0], sum_q[0], bank_rd_data[0][BANK_WIDTH-1:VALUE_W],
                          bank_rd_data[1][BANK_WIDTH-1:VALUE_W],
