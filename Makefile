@@ -145,6 +145,15 @@ sal_frontend_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f 
 sal_frontend_FLAGS := +incdir+dv/model +incdir+dv/unit/common
 sal_frontend_ARGS  := +seed=1
 
+# A four-channel front end, as laid out, against the full front end with the
+# other channels disabled
+TESTS += sal_fe_reduced
+sal_fe_reduced_TOP   := tb_sal_fe_reduced
+sal_fe_reduced_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
+  rtl/sal_t2_fifo.sv rtl/sal_fe_pass.sv rtl/sal_frontend.sv dv/unit/frontend/tb_sal_fe_reduced.sv
+sal_fe_reduced_FLAGS := +incdir+dv/unit/common
+sal_fe_reduced_ARGS  := +seed=1
+
 TESTS += sal_engine
 sal_engine_TOP   := tb_sal_engine
 sal_engine_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \

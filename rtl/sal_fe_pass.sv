@@ -4,26 +4,29 @@
 
 module sal_fe_pass
   import sal_pkg::*;
-(
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic    [AGC_TARGET_W-1:0]      agc_target,
-    input  logic    [ AID_COUNT_W-1:0]      agc_fast_len,
-    input  logic    [             4:0]      agc_fast_shift,
-    input  logic    [NUM_CHANNELS-1:0][4:0] agc_shift,
-    input  logic    [NUM_CHANNELS-1:0][4:0] tr_kp,
-    input  logic    [NUM_CHANNELS-1:0][4:0] tr_ki,
-    input  logic    [NUM_CHANNELS-1:0]      chan_reset,
-    input  gen_t    [NUM_CHANNELS-1:0]      chan_gen,
-    input  logic                            start,
-    input  chan_t                           start_channel,
-    input  gen_t                            start_gen,
-    input  sample_t                         sample,
-    output logic    [NUM_CHANNELS-1:0]      sample_due,
-    output logic                            done,
-    output chan_t                           done_channel,
-    output logic                            push,
-    output t2_t                             push_data
+#(
+    parameter  int unsigned NUM_FE_CHANNELS = sal_pkg::NUM_CHANNELS,
+    localparam int unsigned SERVED_W        = $clog2(NUM_FE_CHANNELS)
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic    [   AGC_TARGET_W-1:0]      agc_target,
+    input  logic    [    AID_COUNT_W-1:0]      agc_fast_len,
+    input  logic    [                4:0]      agc_fast_shift,
+    input  logic    [NUM_FE_CHANNELS-1:0][4:0] agc_shift,
+    input  logic    [NUM_FE_CHANNELS-1:0][4:0] tr_kp,
+    input  logic    [NUM_FE_CHANNELS-1:0][4:0] tr_ki,
+    input  logic    [NUM_FE_CHANNELS-1:0]      chan_reset,
+    input  gen_t    [NUM_FE_CHANNELS-1:0]      chan_gen,
+    input  logic                               start,
+    input  logic    [       SERVED_W-1:0]      start_channel,
+    input  gen_t                               start_gen,
+    input  sample_t                            sample,
+    output logic    [NUM_FE_CHANNELS-1:0]      sample_due,
+    output logic                               done,
+    output logic    [       SERVED_W-1:0]      done_channel,
+    output logic                               push,
+    output t2_t                                push_data
 );
 
   // ==========================================================================
@@ -31,6 +34,8 @@ module sal_fe_pass
   // ==========================================================================
   localparam int unsigned PASS_LATENCY = FE_PASS_LATENCY_MAX;
   localparam int unsigned LANES = 2;
+
+  typedef logic [SERVED_W-1:0] served_t;
 
   // AGC
   localparam int unsigned GAIN_SHIFT = 14;
@@ -139,11 +144,11 @@ module sal_fe_pass
   // A channel's entry changes only at the end of its own pass or at its reset,
   // and a reset makes the pass in flight stale. Later stages therefore read
   // the fields they need from the entry again instead of carrying them.
-  fe_state_t [NUM_CHANNELS-1:0] state;
+  fe_state_t [NUM_FE_CHANNELS-1:0] state;
 
-  logic [NUM_CHANNELS-1:0] agc_fast;
+  logic [NUM_FE_CHANNELS-1:0] agc_fast;
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_due
+  for (genvar channel = 0; channel < NUM_FE_CHANNELS; channel++) begin : g_due
     assign sample_due[channel] = state[channel].need != '0;
     assign agc_fast[channel]   = state[channel].agc_count < agc_fast_len;
   end
@@ -151,9 +156,9 @@ module sal_fe_pass
   // ==========================================================================
   // Pass control
   // ==========================================================================
-  logic  [PASS_LATENCY:1] stage_valid;
-  chan_t [PASS_LATENCY:1] stage_channel;
-  gen_t  [PASS_LATENCY:1] stage_gen;
+  logic [PASS_LATENCY:1] stage_valid;
+  served_t [PASS_LATENCY:1] stage_channel;
+  gen_t [PASS_LATENCY:1] stage_gen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -526,7 +531,7 @@ module sal_fe_pass
   assign push = write && has_output;
   assign push_data = new_output;
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_entry
+  for (genvar channel = 0; channel < NUM_FE_CHANNELS; channel++) begin : g_entry
     fe_state_t entry;
     fe_state_t entry_next;
     logic      hit;
@@ -535,7 +540,7 @@ module sal_fe_pass
     logic      on_time_hit;
     logic      mid_hit;
 
-    assign hit = write && done_channel == chan_t'(channel);
+    assign hit = write && done_channel == served_t'(channel);
     assign sample_hit = hit && has_sample;
     assign output_hit = hit && has_output;
     assign on_time_hit = output_hit && entry.on_time;

@@ -5,6 +5,11 @@
 module sal_frontend
   import sal_pkg::*;
 #(
+    // A smaller count builds a front end for channels 0 to NUM_FE_CHANNELS - 1
+    // alone, for a reduced layout. The ports keep every channel, and the
+    // outputs of the others are tied to zero.
+    parameter int unsigned NUM_FE_CHANNELS = sal_pkg::NUM_CHANNELS,
+
     parameter type req_t  = sal_pkg::sample_req_t,
     parameter type rsp_t  = sal_pkg::sample_rsp_t,
     parameter type pop_t  = sal_pkg::t2_pop_req_t,
@@ -17,8 +22,12 @@ module sal_frontend
     // verilator lint_off UNUSEDSIGNAL
     input  sal_cfg_t                                     cfg,
     // verilator lint_on UNUSEDSIGNAL
+    // A reduced front end leaves the controls of the channels it does not
+    // serve unread.
+    // verilator lint_off UNUSEDSIGNAL
     input  chan_ctl_t                                    chan_ctl,
     input  logic      [NUM_CHANNELS-1:0]                 avail,
+    // verilator lint_on UNUSEDSIGNAL
     output req_t                                         sample_req,
     input  rsp_t                                         sample_rsp,
     output logic      [NUM_CHANNELS-1:0][T2_COUNT_W-1:0] t2_count,
@@ -28,29 +37,58 @@ module sal_frontend
 
   localparam logic [T2_COUNT_W-1:0] FULL_COUNT = T2_COUNT_W'(T2_FIFO_DEPTH);
   localparam logic [T2_COUNT_W-1:0] PAIR_COUNT = T2_COUNT_W'(2);
+  localparam int unsigned SERVED_W = $clog2(NUM_FE_CHANNELS);
+
+  typedef logic [SERVED_W-1:0] served_t;
+
+  if (NUM_FE_CHANNELS < 2 || NUM_FE_CHANNELS > NUM_CHANNELS) begin : g_size_check
+    $error("sal_frontend: NUM_FE_CHANNELS %0d outside 2 to %0d", NUM_FE_CHANNELS, NUM_CHANNELS);
+  end
+
+  // ==========================================================================
+  // Served channels
+  // ==========================================================================
+  logic [NUM_FE_CHANNELS-1:0]                 served_active;
+  logic [NUM_FE_CHANNELS-1:0]                 served_reset;
+  gen_t [NUM_FE_CHANNELS-1:0]                 served_gen;
+  logic [NUM_FE_CHANNELS-1:0]                 served_avail;
+  logic [NUM_FE_CHANNELS-1:0][T2_COUNT_W-1:0] served_count;
+
+  assign served_active = chan_ctl.active[NUM_FE_CHANNELS-1:0];
+  assign served_reset  = chan_ctl.chan_reset[NUM_FE_CHANNELS-1:0];
+  assign served_gen    = chan_ctl.gen[NUM_FE_CHANNELS-1:0];
+  assign served_avail  = avail[NUM_FE_CHANNELS-1:0];
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_count
+    if (channel < NUM_FE_CHANNELS) begin : g_served
+      assign t2_count[channel] = served_count[channel];
+    end else begin : g_unserved
+      assign t2_count[channel] = '0;
+    end
+  end
 
   // ==========================================================================
   // Pass picker
   // ==========================================================================
-  logic  [NUM_CHANNELS-1:0] in_flight;
-  logic  [NUM_CHANNELS-1:0] sample_due;
-  logic  [NUM_CHANNELS-1:0] fifo_room;
-  logic  [NUM_CHANNELS-1:0] eligible;
-  logic                     grant_valid;
-  chan_t                    grant_index;
-  logic  [NUM_CHANNELS-1:0] grant_onehot;
+  logic    [NUM_FE_CHANNELS-1:0] in_flight;
+  logic    [NUM_FE_CHANNELS-1:0] sample_due;
+  logic    [NUM_FE_CHANNELS-1:0] fifo_room;
+  logic    [NUM_FE_CHANNELS-1:0] eligible;
+  logic                          grant_valid;
+  served_t                       grant_index;
+  logic    [NUM_FE_CHANNELS-1:0] grant_onehot;
 
   always_comb begin
-    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
-      fifo_room[channel] = t2_count[channel] < FULL_COUNT;
+    for (int unsigned channel = 0; channel < NUM_FE_CHANNELS; channel++) begin
+      fifo_room[channel] = served_count[channel] < FULL_COUNT;
     end
   end
 
-  assign eligible = chan_ctl.active & ~chan_ctl.chan_reset & ~in_flight & fifo_room &
-      (~sample_due | avail);
+  assign eligible = served_active & ~served_reset & ~in_flight & fifo_room &
+      (~sample_due | served_avail);
 
   sal_rr_arbiter #(
-      .N(NUM_CHANNELS)
+      .N(NUM_FE_CHANNELS)
   ) u_picker (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -62,9 +100,9 @@ module sal_frontend
   );
 
   // Registered pick, the first cycle of the pass
-  logic  pick_valid;
-  chan_t pick_channel;
-  gen_t  pick_gen;
+  logic    pick_valid;
+  served_t pick_channel;
+  gen_t    pick_gen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,29 +112,31 @@ module sal_frontend
     end else begin
       pick_valid   <= grant_valid;
       pick_channel <= grant_index;
-      pick_gen     <= chan_ctl.gen[grant_index];
+      pick_gen     <= served_gen[grant_index];
     end
   end
 
   // ==========================================================================
   // Pass pipeline and channel state
   // ==========================================================================
-  logic                          pass_done;
-  chan_t                         pass_channel;
-  logic                          pass_push;
-  t2_t                           pass_data;
-  logic  [NUM_CHANNELS-1:0]      done_onehot;
-  logic  [NUM_CHANNELS-1:0][4:0] agc_shift;
-  logic  [NUM_CHANNELS-1:0][4:0] tr_kp;
-  logic  [NUM_CHANNELS-1:0][4:0] tr_ki;
+  logic                               pass_done;
+  served_t                            pass_channel;
+  logic                               pass_push;
+  t2_t                                pass_data;
+  logic    [NUM_FE_CHANNELS-1:0]      done_onehot;
+  logic    [NUM_FE_CHANNELS-1:0][4:0] agc_shift;
+  logic    [NUM_FE_CHANNELS-1:0][4:0] tr_kp;
+  logic    [NUM_FE_CHANNELS-1:0][4:0] tr_ki;
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_static
+  for (genvar channel = 0; channel < NUM_FE_CHANNELS; channel++) begin : g_static
     assign agc_shift[channel] = cfg.stat[channel].agc_shift;
     assign tr_kp[channel]     = cfg.stat[channel].tr_kp;
     assign tr_ki[channel]     = cfg.stat[channel].tr_ki;
   end
 
-  sal_fe_pass u_pass (
+  sal_fe_pass #(
+      .NUM_FE_CHANNELS(NUM_FE_CHANNELS)
+  ) u_pass (
       .clk           (clk),
       .rst_n         (rst_n),
       .agc_target    (cfg.glb.agc_target),
@@ -105,8 +145,8 @@ module sal_frontend
       .agc_shift     (agc_shift),
       .tr_kp         (tr_kp),
       .tr_ki         (tr_ki),
-      .chan_reset    (chan_ctl.chan_reset),
-      .chan_gen      (chan_ctl.gen),
+      .chan_reset    (served_reset),
+      .chan_gen      (served_gen),
       .start         (pick_valid),
       .start_channel (pick_channel),
       .start_gen     (pick_gen),
@@ -121,11 +161,11 @@ module sal_frontend
   // A channel in its reset cycle takes no sample, its pass being stale anyway
   always_comb begin
     sample_req = '0;
-    sample_req.valid = pick_valid && sample_due[pick_channel] && !chan_ctl.chan_reset[pick_channel];
-    sample_req.channel = pick_channel;
+    sample_req.valid = pick_valid && sample_due[pick_channel] && !served_reset[pick_channel];
+    sample_req.channel = chan_t'(pick_channel);
   end
 
-  assign done_onehot = pass_done ? (NUM_CHANNELS'(1) << pass_channel) : '0;
+  assign done_onehot = pass_done ? (NUM_FE_CHANNELS'(1) << pass_channel) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,27 +178,32 @@ module sal_frontend
   // ==========================================================================
   // T/2 FIFOs
   // ==========================================================================
-  t2_t [NUM_CHANNELS-1:0] fifo_older;
-  t2_t [NUM_CHANNELS-1:0] fifo_newer;
+  t2_t     [NUM_FE_CHANNELS-1:0] fifo_older;
+  t2_t     [NUM_FE_CHANNELS-1:0] fifo_newer;
+  served_t                       pop_index;
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_fifo
+  for (genvar channel = 0; channel < NUM_FE_CHANNELS; channel++) begin : g_fifo
     sal_t2_fifo u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .flush    (chan_ctl.chan_reset[channel]),
-        .push     (pass_push && pass_channel == chan_t'(channel)),
+        .flush    (served_reset[channel]),
+        .push     (pass_push && pass_channel == served_t'(channel)),
         .push_data(pass_data),
         .pop      (t2_pop.valid && t2_pop.channel == chan_t'(channel)),
-        .count    (t2_count[channel]),
+        .count    (served_count[channel]),
         .older    (fifo_older[channel]),
         .newer    (fifo_newer[channel])
     );
   end
 
+  // A pop never names an unserved channel, whose count stays at zero, so the
+  // pair is read with the low bits of the channel alone.
+  assign pop_index = t2_pop.channel[SERVED_W-1:0];
+
   always_ff @(posedge clk) begin
     if (t2_pop.valid) begin
-      t2_pair.older <= fifo_older[t2_pop.channel];
-      t2_pair.newer <= fifo_newer[t2_pop.channel];
+      t2_pair.older <= fifo_older[pop_index];
+      t2_pair.newer <= fifo_newer[pop_index];
     end
   end
 
@@ -180,7 +225,7 @@ module sal_frontend
 
   push_not_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pass_push |-> t2_count[pass_channel] < FULL_COUNT);
+                   pass_push |-> served_count[pass_channel] < FULL_COUNT);
 
   pop_needs_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
