@@ -34,6 +34,15 @@ export SDC_FILE         = $(SAL_ROOT)/syn/constraint.sdc
 # line gives the full size.
 SAL_PARAMS_sal_equalizer = NUM_TAPS 6 ROW_TAPS 2
 
+# The front end is laid out for four of its sixteen channels. Its pass
+# pipeline is shared by every channel and keeps its full size of about 27,800
+# cells, while each channel adds about 2,400 cells of state, T/2 FIFO and
+# selection. Four channels come to about 37,500 cells and eight to about
+# 47,200, against 66,739 at full size. These figures are estimated, with the
+# split taken from a generic Yosys mapping at four and sixteen channels, and
+# have not been checked by the flow's synthesis.
+SAL_PARAMS_sal_frontend = NUM_FE_CHANNELS 4
+
 SAL_PARAMS ?= $(SAL_PARAMS_$(SAL_UNIT))
 
 export VERILOG_TOP_PARAMS = $(SAL_PARAMS)
@@ -96,6 +105,10 @@ SAL_DIE_SIDE_sal_carrier   = 140
 SAL_DIE_SIDE_sal_equalizer = 245
 
 SAL_DIE_SIDE_sal_equalizer_NUM_TAPS_6_ROW_TAPS_2 = 88
+
+# The reduced front end keeps all 2,041 pins, which need a side of only 77,
+# so its side is set by its estimated cells.
+SAL_DIE_SIDE_sal_frontend_NUM_FE_CHANNELS_4 = 105
 
 SAL_DIE_SIDE := $(SAL_DIE_SIDE_$(SAL_UNIT)$(if $(SAL_PARAMS),_$(FLOW_VARIANT)))
 SAL_CORE_GAP := 1.08
