@@ -567,7 +567,7 @@ A searching symbol with ``A0 <= age <= A_END`` adds ``v`` to the channel's
 capture sum. With ``n = (age - A0) >> 2`` the entry index and
 ``d = (age - A0) & 3`` the symbol within the entry::
 
-    t = cap_sum + v                                (18 bits per component)
+    t = cap_sum + v                                (full precision)
     if d < 3:
         cap_sum = t
     else:
@@ -580,7 +580,9 @@ capture sum. With ``n = (age - A0) >> 2`` the entry index and
             if n == N - 1:
                 queue the search request
 
-An entry is 16 bits, ``e.i`` in bits 7:0 and ``e.q`` in bits 15:8, and entry
+``cap_sum`` holds the sum of at most three weighted values and fits its 18
+bits, while ``t`` of the fourth symbol can reach 2^17 and is rounded at full
+precision. An entry is 16 bits, ``e.i`` in bits 7:0 and ``e.q`` in bits 15:8, and entry
 ``j`` of a word sits in bits ``16j + 15 : 16j``. The capture of a channel is
 therefore written as 64 whole words of 64 bits, one per four entries, and the
 symbol ``S`` (``age = A_END``) writes the last word and queues the request.
