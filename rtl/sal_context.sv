@@ -14,23 +14,24 @@ module sal_context
     parameter type row_wb_t   = sal_pkg::row_wb_t,
     parameter type retire_t   = sal_pkg::retire_t
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Only the generations of the control struct are needed here
     // verilator lint_off UNUSEDSIGNAL
-    input  chan_ctl_t chan_ctl,
+    input  chan_ctl_t                    chan_ctl,
     // verilator lint_on UNUSEDSIGNAL
-    input  pick_t     pick,
-    input  pick_ctl_t pick_ctl,
-    output pop_t      t2_pop,
-    input  pair_t     t2_pair,
-    output slot_t     slot,
-    output row_rd_t   row_rd,
-    input  row_wb_t   row_wb,
+    input  pick_t                        pick,
+    input  pick_ctl_t                    pick_ctl,
+    output pop_t                         t2_pop,
+    input  pair_t                        t2_pair,
+    output slot_t                        slot,
+    output row_rd_t                      row_rd,
+    input  row_wb_t                      row_wb,
     // Only the channel, generation and state of a retire are needed here
     // verilator lint_off UNUSEDSIGNAL
-    input  retire_t   retire
+    input  retire_t                      retire,
     // verilator lint_on UNUSEDSIGNAL
+    output epoch_t    [NUM_CHANNELS-1:0] search_epoch
 );
 
   localparam int unsigned CTX_DEPTH = NUM_CHANNELS * NUM_ROWS;
@@ -85,8 +86,13 @@ module sal_context
   logic slot_valid;
   chan_t slot_channel;
   pick_ctl_t slot_ctl;
+  epoch_t slot_epoch;
   chan_state_t slot_state;
   pair_t slot_fresh;
+
+  epoch_t [NUM_CHANNELS-1:0] epoch_q;
+  logic header_init;
+  epoch_t header_epoch;
 
   // ==========================================================================
   // T/2 pop
@@ -252,12 +258,15 @@ module sal_context
     header_init_state.tracking = header_ctl.cfg.loop_mode == LOOP_TRK;
   end
 
+  assign header_init = header_ctl.init == INIT_FULL || header_ctl.init == INIT_REACQ;
+
   always_ff @(posedge clk) begin
     if (header_fresh_valid) begin
       slot_channel <= header_channel;
       slot_ctl     <= header_ctl;
+      slot_epoch   <= header_epoch;
       slot_fresh   <= header_fresh;
-      if (header_ctl.init == INIT_FULL || header_ctl.init == INIT_REACQ) begin
+      if (header_init) begin
         slot_state <= header_init_state;
       end else begin
         slot_state <= header_state;
@@ -270,9 +279,28 @@ module sal_context
     slot.valid   = slot_valid;
     slot.channel = slot_channel;
     slot.ctl     = slot_ctl;
+    slot.epoch   = slot_epoch;
     slot.state   = slot_state;
     slot.fresh   = slot_fresh;
   end
+
+  // ==========================================================================
+  // Search epoch
+  // ==========================================================================
+  // The epoch steps as the initializing slot is loaded, so the slot and
+  // search_epoch show the new value from the same cycle. The channel is owned
+  // from its pick, so nothing else of it is in flight.
+  assign header_epoch = epoch_q[header_channel] + epoch_t'(header_init);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (header_fresh_valid && header_init) begin
+      epoch_q[header_channel] <= header_epoch;
+    end
+  end
+
+  assign search_epoch = epoch_q;
 
   // ==========================================================================
   // Checks
@@ -359,6 +387,39 @@ module sal_context
       issued_channel[issued_tail] <= slot.channel;
     end
   end
+
+  // Each channel's epoch one cycle back, stepped for the slot of an
+  // initializing pick, which is three cycles after that pick
+  epoch_t [NUM_CHANNELS-1:0] epoch_expected;
+  pick_t [PREFETCH_CYCLES-2:0] init_pick;
+  logic epoch_matches;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_pick <= '0;
+    end else begin
+      init_pick[0].valid <= pick.valid
+          && (pick_ctl.init == INIT_FULL || pick_ctl.init == INIT_REACQ);
+      init_pick[0].channel <= pick.channel;
+      for (int unsigned stage = 1; stage < PREFETCH_CYCLES - 1; stage++) begin
+        init_pick[stage] <= init_pick[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_expected <= '0;
+    end else begin
+      epoch_expected <= epoch_q;
+      if (init_pick[PREFETCH_CYCLES-2].valid) begin
+        epoch_expected[init_pick[PREFETCH_CYCLES-2].channel] <=
+            epoch_q[init_pick[PREFETCH_CYCLES-2].channel] + epoch_t'(1);
+      end
+    end
+  end
+
+  assign epoch_matches = epoch_q == epoch_expected;
 `endif
 
 `ifndef SYNTHESIS
@@ -402,7 +463,16 @@ module sal_context
   slot_initial_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot.valid && slot.ctl.init != INIT_NONE |-> slot.state.age == '0 && !slot.state.locked
-      && &slot.state.pwr_hist && slot.state.tracking == (slot.ctl.cfg.loop_mode == LOOP_TRK));
+      && &slot.state.pwr_hist && slot.state.tracking == (slot.ctl.cfg.loop_mode == LOOP_TRK)
+      && slot.state.cap_sum == '0 && slot.state.cap_word == '0 && !slot.state.seeded
+      && slot.state.seed_bin == '0);
+
+  slot_carries_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot.valid |-> slot.epoch == search_epoch[slot.channel]);
+
+  epoch_advances_at_initializing_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_matches);
 `endif
 
 `ifdef FORMAL
@@ -414,6 +484,9 @@ module sal_context
 
   state_write_owned_f :
   assert property (@(posedge clk) !rst_n || !state_write || owned[retire.channel]);
+
+  epoch_advances_at_initializing_pick_f :
+  assert property (@(posedge clk) !rst_n || epoch_matches);
 `endif
 
 `ifdef SAL_CONTEXT_CHECKS

@@ -44,11 +44,13 @@ module sal_control
   localparam int unsigned CHAN_SPAN_W = CHAN_WORD_W + WORD_LSB;
   localparam int unsigned SYMBOL_SPAN_W = 3;
 
-  localparam logic [ADDR_W-1:0] GLOBAL_END = ADDR_W'('h068);
+  localparam logic [ADDR_W-1:0] GLOBAL_END = ADDR_W'('h06C);
   localparam logic [ADDR_W-1:0] CHAN_BASE = ADDR_W'('h100);
   localparam logic [ADDR_W-1:0] CHAN_END = CHAN_BASE + ADDR_W'(NUM_CHANNELS << CHAN_SPAN_W);
   localparam logic [ADDR_W-1:0] SYMBOL_BASE = ADDR_W'('h500);
   localparam logic [ADDR_W-1:0] SYMBOL_END = SYMBOL_BASE + ADDR_W'(NUM_CHANNELS << SYMBOL_SPAN_W);
+  localparam logic [ADDR_W-1:0] SEED_BASE = ADDR_W'('h580);
+  localparam logic [ADDR_W-1:0] SEED_END = SEED_BASE + ADDR_W'(NUM_CHANNELS << WORD_LSB);
 
   localparam logic [DATA_W-1:0] BLOCK_ID = 32'h5A1D_0100;
 
@@ -73,7 +75,7 @@ module sal_control
   // Channel words
   localparam int unsigned CFG_WORDS = 3;
   localparam int unsigned CHAN_WORDS = 8;
-  localparam int unsigned GLOBAL_WORDS = 12;
+  localparam int unsigned GLOBAL_WORDS = 13;
   localparam int unsigned CHAN_CFG0 = 0;
   localparam int unsigned CHAN_PART = 6;
   localparam int unsigned CHAN_FRONT = 7;
@@ -103,6 +105,9 @@ module sal_control
   localparam int unsigned STATUS_PENDING = 3;
   localparam int unsigned STATUS_INIT = 4;
   localparam int unsigned STATUS_TRACKING = 5;
+
+  localparam int unsigned SEED_BIN = 0;
+  localparam int unsigned SEED_SEEDED = SEARCH_N_W;
 
   // --------------------------------------------------------------------------
   // APB handshake
@@ -137,6 +142,7 @@ module sal_control
   logic                      global_hit;
   logic                      chan_hit;
   logic                      symbol_hit;
+  logic                      seed_hit;
   logic                      mapped;
   logic  [GLOBAL_WORD_W-1:0] global_word;
   logic  [  CHAN_WORD_W-1:0] chan_word;
@@ -146,11 +152,12 @@ module sal_control
   assign global_hit = paddr < GLOBAL_END;
   assign chan_hit = paddr >= CHAN_BASE && paddr < CHAN_END;
   assign symbol_hit = paddr >= SYMBOL_BASE && paddr < SYMBOL_END;
-  assign mapped = global_hit || chan_hit || symbol_hit;
+  assign seed_hit = paddr >= SEED_BASE && paddr < SEED_END;
+  assign mapped = global_hit || chan_hit || symbol_hit || seed_hit;
   assign global_word = paddr[WORD_LSB+:GLOBAL_WORD_W];
   assign chan_word = paddr[WORD_LSB+:CHAN_WORD_W];
   assign channel      = chan_hit ? CH_W'((paddr - CHAN_BASE) >> CHAN_SPAN_W)
-      : paddr[SYMBOL_SPAN_W+:CH_W];
+      : seed_hit ? paddr[WORD_LSB+:CH_W] : paddr[SYMBOL_SPAN_W+:CH_W];
   assign applied_word = paddr[WORD_LSB];
 
   // --------------------------------------------------------------------------
@@ -349,6 +356,31 @@ module sal_control
   );
 
   // --------------------------------------------------------------------------
+  // Seed status
+  // --------------------------------------------------------------------------
+  // Taken from the retiring state as the lock bit is, so the first symbol of
+  // an initialization clears it.
+  logic [NUM_CHANNELS-1:0] seeded_q;
+  bin_t [NUM_CHANNELS-1:0] seed_bin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seeded_q   <= '0;
+      seed_bin_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (chan_ctl.chan_reset[c]) begin
+          seeded_q[c]   <= 1'b0;
+          seed_bin_q[c] <= '0;
+        end else if (retire_live && retire.channel == chan_t'(c)) begin
+          seeded_q[c]   <= retire.state.seeded;
+          seed_bin_q[c] <= retire.state.seed_bin;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Sticky flags and interrupt
   // --------------------------------------------------------------------------
   // A hardware set in the cycle of a write-one-to-clear keeps the bit set.
@@ -416,6 +448,7 @@ module sal_control
   logic [DATA_W-1:0] global_data;
   logic [DATA_W-1:0] chan_data;
   logic [DATA_W-1:0] symbol_data;
+  logic [DATA_W-1:0] seed_data;
   logic [DATA_W-1:0] status_word;
 
   always_comb begin
@@ -470,6 +503,12 @@ module sal_control
   assign symbol_data = applied_word ? applied[channel] : symbols[channel];
 
   always_comb begin
+    seed_data                       = '0;
+    seed_data[SEED_BIN+:SEARCH_N_W] = seed_bin_q[channel];
+    seed_data[SEED_SEEDED]          = seeded_q[channel];
+  end
+
+  always_comb begin
     prdata = '0;
     if (ready_q && !pwrite) begin
       if (global_hit) begin
@@ -478,6 +517,8 @@ module sal_control
         prdata = chan_data;
       end else if (symbol_hit) begin
         prdata = symbol_data;
+      end else if (seed_hit) begin
+        prdata = seed_data;
       end
     end
   end

@@ -10,7 +10,7 @@ module sal_control_regs
     localparam int unsigned DATA_W = 32,
     localparam int unsigned CFG_WORDS = 3,
     localparam int unsigned CHAN_WORDS = 8,
-    localparam int unsigned GLOBAL_WORDS = 12,
+    localparam int unsigned GLOBAL_WORDS = 13,
     localparam int unsigned SYMBOL_COUNT_W = 32
 ) (
     input  logic                                                         clk,
@@ -70,6 +70,8 @@ module sal_control_regs
   localparam int unsigned FAST_SHIFT = 16;
   localparam int unsigned PLATEAU_ARM = 0;
   localparam int unsigned PLATEAU_HORIZON = 16;
+  localparam int unsigned SEARCH_EN = 0;
+  localparam int unsigned SEARCH_START = 16;
 
   // Channel words, read order
   localparam int unsigned WORD_CFG0 = 0;
@@ -92,6 +94,7 @@ module sal_control_regs
   localparam int unsigned GLOBAL_AGC_FAST = 9;
   localparam int unsigned GLOBAL_EQ_HOLD = 10;
   localparam int unsigned GLOBAL_PLATEAU = 11;
+  localparam int unsigned GLOBAL_SEARCH = 12;
 
   // --------------------------------------------------------------------------
   // Reset values
@@ -121,13 +124,15 @@ module sal_control_regs
       unlock_pwr: 30'd524288,
       plateau_shift: 4'd4,
       sat_limit: 16'd64,
-      acq_timeout: 8'd32,
+      acq_timeout: 8'd64,
       block_timeout: 16'd1024,
       agc_fast_len: AID_COUNT_W'(256),
       agc_fast_shift: 5'd10,
       eq_hold: AID_COUNT_W'(256),
       plateau_arm: AID_COUNT_W'(4095),
-      plateau_horizon: 3'd4
+      plateau_horizon: 3'd4,
+      search_en: 1'b1,
+      search_start: SEARCH_START_W'(256)
   };
 
   function automatic chan_static_t static_reset(input int unsigned channel);
@@ -360,6 +365,10 @@ module sal_control_regs
         global_q.plateau_arm     <= write_data[PLATEAU_ARM+:AID_COUNT_W];
         global_q.plateau_horizon <= write_data[PLATEAU_HORIZON+:$bits(global_q.plateau_horizon)];
       end
+      if (global_write[GLOBAL_SEARCH]) begin
+        global_q.search_en    <= write_data[SEARCH_EN];
+        global_q.search_start <= write_data[SEARCH_START+:SEARCH_START_W];
+      end
     end
   end
 
@@ -460,6 +469,8 @@ module sal_control_regs
     global_words[GLOBAL_PLATEAU][PLATEAU_ARM+:AID_COUNT_W] = global_q.plateau_arm;
     global_words[GLOBAL_PLATEAU][PLATEAU_HORIZON+:$bits(global_q.plateau_horizon)] =
         global_q.plateau_horizon;
+    global_words[GLOBAL_SEARCH][SEARCH_EN] = global_q.search_en;
+    global_words[GLOBAL_SEARCH][SEARCH_START+:SEARCH_START_W] = global_q.search_start;
   end
 
   // ==========================================================================

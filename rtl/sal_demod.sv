@@ -77,6 +77,12 @@ module sal_demod
   retire_t                                            retire;
   egress_events_t                                     egress_events;
 
+  epoch_t          [NUM_CHANNELS-1:0]                 search_epoch;
+  capture_wr_t                                        carrier_capture_wr;
+  capture_wr_t                                        capture_wr;
+  seed_entry_t     [NUM_CHANNELS-1:0]                 seed_table;
+  logic                                               retire_stale;
+
   // --------------------------------------------------------------------------
   // Control
   // --------------------------------------------------------------------------
@@ -184,17 +190,18 @@ module sal_demod
       .row_wb_t  (row_wb_t),
       .retire_t  (retire_t)
   ) u_context (
-      .clk     (clk),
-      .rst_n   (rst_sync_n),
-      .chan_ctl(chan_ctl),
-      .pick    (pick),
-      .pick_ctl(pick_ctl),
-      .t2_pop  (t2_pop),
-      .t2_pair (t2_pair),
-      .slot    (slot),
-      .row_rd  (row_rd),
-      .row_wb  (row_wb),
-      .retire  (retire)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .chan_ctl    (chan_ctl),
+      .pick        (pick),
+      .pick_ctl    (pick_ctl),
+      .t2_pop      (t2_pop),
+      .t2_pair     (t2_pair),
+      .slot        (slot),
+      .row_rd      (row_rd),
+      .row_wb      (row_wb),
+      .retire      (retire),
+      .search_epoch(search_epoch)
   );
 
   // --------------------------------------------------------------------------
@@ -227,7 +234,33 @@ module sal_demod
       .cfg       (cfg),
       .slot      (slot),
       .filter_rsp(filter_rsp),
-      .retire    (retire)
+      .seed_table(seed_table),
+      .retire    (retire),
+      .capture_wr(carrier_capture_wr)
+  );
+
+  // --------------------------------------------------------------------------
+  // Frequency search
+  // --------------------------------------------------------------------------
+  // A stale symbol (an old generation, or a retire in its channel's reset
+  // cycle) writes no capture word and queues no request.
+  assign retire_stale = retire.gen != chan_ctl.gen[retire.channel]
+      || chan_ctl.chan_reset[retire.channel];
+
+  always_comb begin
+    capture_wr       = carrier_capture_wr;
+    capture_wr.valid = carrier_capture_wr.valid && !retire_stale;
+  end
+
+  sal_freq_search #(
+      .capture_wr_t(capture_wr_t),
+      .seed_entry_t(seed_entry_t)
+  ) u_freq_search (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .capture_wr  (capture_wr),
+      .search_epoch(search_epoch),
+      .seed_table  (seed_table)
   );
 
   // --------------------------------------------------------------------------
@@ -266,6 +299,11 @@ module sal_demod
   a_retire_in_flight :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     retire.valid |-> in_flight[retire.channel]);
+
+  // a capture word travels with the retire of its own channel
+  a_capture_with_retire :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    carrier_capture_wr.valid |-> retire.valid && carrier_capture_wr.channel == retire.channel);
 
   // Flops start from random values and take their reset value only at a clock
   // edge in reset, so the check counts reset edges from the start of time.
