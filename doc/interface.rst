@@ -324,7 +324,7 @@ value, cleared by any write).
    * - 0x054
      - ``LOCK_MISC``
      - RW, static
-     - 0x2004
+     - 0x4004
      - 3:0 ``PLATEAU_SHIFT``, 15:8 ``ACQ_TIMEOUT``
    * - 0x058
      - ``SAT_LIMIT``
@@ -346,6 +346,11 @@ value, cleared by any write).
      - RW, static
      - 0x00040FFF
      - 11:0 ``PLATEAU_ARM``, 18:16 ``PLATEAU_HORIZON``
+   * - 0x068
+     - ``SEARCH``
+     - RW, static
+     - 0x01000001
+     - 0 ``SEARCH_EN``, 25:16 ``SEARCH_START``
 
 Global registers marked static can be written only while every channel is
 disabled. A write while any channel is enabled is refused with ``pslverr`` and
@@ -456,6 +461,13 @@ while the channel is enabled is refused with ``pslverr`` and sets
 or reset) and ``0x504 + 8 * c`` (``APPLIED``, RO, the value ``SYMBOLS`` held just before
 the last pick that applied a commit or an initialization, which is that
 symbol's index counted from zero). Both are 32 bits wide and wrap.
+
+The result of a channel's frequency search (4.6) is read at ``0x580 + 4 * c``
+(``SEED``, RO). Bits 7:0 hold the peak bin as a signed index and bit 8 is set
+once the seed has been applied. The register is cleared by a per-channel reset
+and by the first symbol of every initialization, and reads zero until the seed
+symbol of the new search retires. The measured carrier offset is ``bin / 4096``
+cycles per symbol, which is ``bin * rate / 4096`` in the units of ``rate``.
 
 Counters saturate at 65535. A write to a counter clears it. An event in the
 completion cycle of that write is counted after the clear, so the counter then

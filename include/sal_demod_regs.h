@@ -92,7 +92,7 @@
 #define SAL_DEMOD_UNLOCK_PWR_RESET      524288u
 
 #define SAL_DEMOD_LOCK_MISC_OFFSET      0x054u  /* RW, static */
-#define SAL_DEMOD_LOCK_MISC_RESET       0x00002004u
+#define SAL_DEMOD_LOCK_MISC_RESET       0x00004004u
 
 #define SAL_DEMOD_SAT_LIMIT_OFFSET      0x058u  /* RW, static */
 #define SAL_DEMOD_SAT_LIMIT_RESET       64u
@@ -105,6 +105,9 @@
 
 #define SAL_DEMOD_PLATEAU_OFFSET        0x064u  /* RW, static */
 #define SAL_DEMOD_PLATEAU_RESET         0x00040FFFu
+
+#define SAL_DEMOD_SEARCH_OFFSET         0x068u  /* RW, static */
+#define SAL_DEMOD_SEARCH_RESET          0x01000001u
 
 /* ----------------------------------------------------------------------------
  * Global register fields
@@ -154,6 +157,10 @@
 #define SAL_DEMOD_PLATEAU_ARM_MASK      0x00000FFFu
 #define SAL_DEMOD_PLATEAU_HORIZON_SHIFT 16u
 #define SAL_DEMOD_PLATEAU_HORIZON_MASK  0x00070000u
+#define SAL_DEMOD_SEARCH_EN_SHIFT       0u
+#define SAL_DEMOD_SEARCH_EN_MASK        0x00000001u
+#define SAL_DEMOD_SEARCH_START_SHIFT    16u
+#define SAL_DEMOD_SEARCH_START_MASK     0x03FF0000u
 
 /* ----------------------------------------------------------------------------
  * Channel registers, offsets from SAL_DEMOD_CHAN_BASE(c)
@@ -297,6 +304,20 @@
 #define SAL_DEMOD_SYMBOLS_RESET         0x00000000u  /* RO */
 #define SAL_DEMOD_APPLIED_OFFSET(c)     (SAL_DEMOD_SYMBOLS_OFFSET(c) + 0x004u)
 #define SAL_DEMOD_APPLIED_RESET         0x00000000u  /* RO */
+
+/* ----------------------------------------------------------------------------
+ * Frequency search seeds
+ * ----------------------------------------------------------------------------
+ */
+#define SAL_DEMOD_SEED_BASE_OFFSET      0x580u
+#define SAL_DEMOD_SEED_STRIDE           0x004u
+#define SAL_DEMOD_SEED_OFFSET(c)        (SAL_DEMOD_SEED_BASE_OFFSET + SAL_DEMOD_SEED_STRIDE * (c))
+#define SAL_DEMOD_SEED_RESET            0x00000000u  /* RO */
+
+#define SAL_DEMOD_SEED_BIN_SHIFT        0u
+#define SAL_DEMOD_SEED_BIN_MASK         0x000000FFu  /* signed peak bin */
+#define SAL_DEMOD_SEED_SEEDED_SHIFT     8u
+#define SAL_DEMOD_SEED_SEEDED_MASK      0x00000100u
 
 /* ----------------------------------------------------------------------------
  * Field access

@@ -62,7 +62,8 @@ module tb_sal_regs;
   localparam logic [11:0] REG_AGC_FAST = 12'h05C;
   localparam logic [11:0] REG_EQ_HOLD = 12'h060;
   localparam logic [11:0] REG_PLATEAU = 12'h064;
-  localparam logic [11:0] GLOBAL_END = 12'h068;
+  localparam logic [11:0] REG_SEARCH = 12'h068;
+  localparam logic [11:0] GLOBAL_END = 12'h06C;
 
   localparam logic [11:0] REG_CHAN_BASE = 12'h100;
   localparam logic [11:0] REG_CHAN_STRIDE = 12'h040;
@@ -85,7 +86,9 @@ module tb_sal_regs;
 
   localparam logic [11:0] REG_SYMBOLS_BASE = 12'h500;
   localparam logic [11:0] REG_SYMBOLS_STRIDE = 12'h008;
-  localparam logic [11:0] MAP_END = 12'h580;
+  localparam logic [11:0] REG_SEED_BASE = 12'h580;
+  localparam logic [11:0] REG_SEED_STRIDE = 12'h004;
+  localparam logic [11:0] MAP_END = 12'h5C0;
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h5A1D_0100;
@@ -96,11 +99,12 @@ module tb_sal_regs;
   localparam logic [31:0] UNLOCK_VAR_RESET = 32'd49152;
   localparam logic [31:0] LOCK_PWR_RESET = 32'd81920;
   localparam logic [31:0] UNLOCK_PWR_RESET = 32'd524288;
-  localparam logic [31:0] LOCK_MISC_RESET = 32'h0000_2004;
+  localparam logic [31:0] LOCK_MISC_RESET = 32'h0000_4004;
   localparam logic [31:0] SAT_LIMIT_RESET = 32'd64;
   localparam logic [31:0] AGC_FAST_RESET = 32'h000A_0100;
   localparam logic [31:0] EQ_HOLD_RESET = 32'd256;
   localparam logic [31:0] PLATEAU_RESET = 32'h0004_0FFF;
+  localparam logic [31:0] SEARCH_RESET = 32'h0100_0001;
   localparam logic [31:0] CFG0_RESET = 32'h0121_0000;
   localparam logic [31:0] CFG1_RESET = 32'h0700_100F;
   localparam logic [31:0] CFG2_RESET = 32'h0701_0A04;
@@ -118,6 +122,8 @@ module tb_sal_regs;
   localparam logic [31:0] AGC_FAST_MASK = 32'h001F_0FFF;
   localparam logic [31:0] EQ_HOLD_MASK = 32'h0000_0FFF;
   localparam logic [31:0] PLATEAU_MASK = 32'h0007_0FFF;
+  localparam logic [31:0] SEARCH_MASK = 32'h03FF_0001;
+  localparam logic [31:0] SEED_MASK = 32'h0000_01FF;
   localparam logic [31:0] COUNTER_MAX = 32'd65535;
 
   // Interrupt and status bits
@@ -230,6 +236,10 @@ module tb_sal_regs;
     return symbols_reg(channel) + 12'h004;
   endfunction
 
+  function automatic logic [11:0] seed_reg(input int unsigned channel);
+    return REG_SEED_BASE + 12'(channel) * REG_SEED_STRIDE;
+  endfunction
+
   function automatic logic [31:0] part_word(input int unsigned base, input int unsigned size);
     return {4'h0, 12'(size), 5'h0, 11'(base)};
   endfunction
@@ -274,6 +284,7 @@ module tb_sal_regs;
     add_reg("AGC_FAST", REG_AGC_FAST, ACCESS_RW, AGC_FAST_RESET, AGC_FAST_MASK, '0);
     add_reg("EQ_HOLD", REG_EQ_HOLD, ACCESS_RW, EQ_HOLD_RESET, EQ_HOLD_MASK, '0);
     add_reg("PLATEAU", REG_PLATEAU, ACCESS_RW, PLATEAU_RESET, PLATEAU_MASK, '0);
+    add_reg("SEARCH", REG_SEARCH, ACCESS_RW, SEARCH_RESET, SEARCH_MASK, '0);
 
     // Bit 25 of CFG0 is named reserved without an access rule, so it is not checked
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -305,6 +316,9 @@ module tb_sal_regs;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       add_reg($sformatf("SYMBOLS%0d", c), symbols_reg(c), ACCESS_RO, '0, '1, '0);
       add_reg($sformatf("APPLIED%0d", c), applied_reg(c), ACCESS_RO, '0, '1, '0);
+    end
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      add_reg($sformatf("SEED%0d", c), seed_reg(c), ACCESS_RO, '0, SEED_MASK, '0);
     end
   endfunction
 
@@ -587,6 +601,8 @@ module tb_sal_regs;
     glb.eq_hold = EQ_HOLD_RESET[AID_COUNT_W-1:0];
     glb.plateau_arm = PLATEAU_RESET[AID_COUNT_W-1:0];
     glb.plateau_horizon = PLATEAU_RESET[18:16];
+    glb.search_en = SEARCH_RESET[0];
+    glb.search_start = SEARCH_RESET[16+:SEARCH_START_W];
     return glb;
   endfunction
 
@@ -1591,6 +1607,7 @@ module tb_sal_regs;
     reg_write(REG_CHAN_RESET, 32'h1 << c);
     reg_expect(REG_CHAN_RESET, '0, "CHAN_RESET after a write");
     reg_expect(symbols_reg(c), '0, "SYMBOLS after a per-channel reset");
+    reg_expect(seed_reg(c), '0, "SEED after a per-channel reset");
     reg_expect_masked(chan_reg(c, REG_STATUS), (32'h1 << STATUS_ENABLED) | (32'h1 << STATUS_INIT),
                       (32'h1 << STATUS_ENABLED) | (32'h1 << STATUS_INIT),
                       "channel 6 after a per-channel reset");
@@ -1684,7 +1701,8 @@ module tb_sal_regs;
         REG_SAT_LIMIT,
         REG_AGC_FAST,
         REG_EQ_HOLD,
-        REG_PLATEAU
+        REG_PLATEAU,
+        REG_SEARCH
     };
     foreach (static_regs[k]) begin
       reg_write_refused(static_regs[k], 32'h0000_0101);
@@ -1813,6 +1831,8 @@ module tb_sal_regs;
     reg_write(REG_PLATEAU, 32'h0003_0080);
     glb_now.plateau_arm     = AID_COUNT_W'(128);
     glb_now.plateau_horizon = 3'd3;
+    reg_write(REG_SEARCH, 32'h0080_0001);
+    glb_now.search_start = SEARCH_START_W'(128);
     reg_write(REG_BLOCK_TIMEOUT, 32'd1500);
     reg_write(REG_IRQ_ENABLE, IRQ_MASK);
     program_channel(9, with_rate(CFG0_RESET, RATE_8M5), 32'h0102_0304, 32'h0000_0305, part_word(
@@ -1997,9 +2017,13 @@ module tb_sal_regs;
     write_enable(16'h0000, 1'b1, '0, '0, "disable channel 2");
     reg_expect(REG_IRQ_STATUS, '0, "after the APB events");
 
-    // Traffic: overflow on 7, blocked sink on 8, acquisition timeout on 9
+    // Traffic: overflow on 7, blocked sink on 8, acquisition timeout on 9.
+    // The search is off, so the timeout counts from the first symbol and the
+    // short noise block reaches it.
     reg_write(REG_LOCK_MISC, 32'h0000_0104);
     glb_now.acq_timeout = 8'd1;
+    reg_write(REG_SEARCH, SEARCH_RESET & ~32'h1);
+    glb_now.search_en = 1'b0;
     reg_write(REG_BLOCK_TIMEOUT, 32'd200);
     cfg0_noise = cfg0_word(RATE_HIGH, 0, 2, 1'b1);
     program_channel(7, with_rate(CFG0_RESET, RATE_LOW), CFG1_RESET, CFG2_RESET, part_word(
