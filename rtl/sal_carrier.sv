@@ -5,16 +5,20 @@
 module sal_carrier
   import sal_pkg::*;
 #(
-    parameter type slot_t   = sal_pkg::slot_t,
-    parameter type rsp_t    = sal_pkg::filter_rsp_t,
-    parameter type retire_t = sal_pkg::retire_t
+    parameter type slot_t       = sal_pkg::slot_t,
+    parameter type rsp_t        = sal_pkg::filter_rsp_t,
+    parameter type retire_t     = sal_pkg::retire_t,
+    parameter type capture_wr_t = sal_pkg::capture_wr_t,
+    parameter type seed_entry_t = sal_pkg::seed_entry_t
 ) (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  sal_cfg_t cfg,
-    input  slot_t    slot,
-    input  rsp_t     filter_rsp,
-    output retire_t  retire
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  sal_cfg_t                       cfg,
+    input  slot_t                          slot,
+    input  rsp_t                           filter_rsp,
+    input  seed_entry_t [NUM_CHANNELS-1:0] seed_table,
+    output retire_t                        retire,
+    output capture_wr_t                    capture_wr
 );
 
   // --------------------------------------------------------------------------
@@ -31,6 +35,7 @@ module sal_carrier
   localparam int unsigned UPDATE_STAGE = DETECT_STAGE + 8;
   localparam int unsigned RETIRE_STAGE = UPDATE_STAGE + 2;
   localparam int unsigned CARRIER_LATENCY = RETIRE_STAGE + 1;
+  localparam int unsigned CAPTURE_SUM_STAGE = UPDATE_STAGE + 1;
 
   localparam int unsigned PHASOR_HOLD = DETECT_STAGE - PHASOR_LATENCY;
   localparam int unsigned Z_HOLD = DETECT_STAGE - DEROTATE_STAGE;
@@ -41,10 +46,22 @@ module sal_carrier
   localparam int unsigned TRIAL_HOLD = UPDATE_STAGE - TRIAL_STAGE;
   localparam int unsigned SYMBOL_HOLD = RETIRE_STAGE - DETECT_STAGE;
 
-  // A header is read for the last time in RETIRE_STAGE, and slots are at
-  // least SLOT_CYCLES apart, so it is overwritten only after that.
-  localparam int unsigned HEADER_DEPTH = (RETIRE_STAGE + SLOT_CYCLES - 1) / SLOT_CYCLES;
-  localparam int unsigned HEADER_INDEX_W = $clog2(HEADER_DEPTH);
+  // Header reads, each one stage ahead of its use where it is registered
+  localparam int unsigned READS = 6;
+  localparam int unsigned READ_TRIAL = 0;
+  localparam int unsigned READ_SLICE = 1;
+  localparam int unsigned READ_DETECT = 2;
+  localparam int unsigned READ_POWER = 3;
+  localparam int unsigned READ_UPDATE = 4;
+  localparam int unsigned READ_RETIRE = 5;
+  localparam int unsigned READ_STAGE[READS] = '{
+      SLICE_STAGE - 3,
+      SLICE_STAGE - 1,
+      DETECT_STAGE,
+      POWER_STAGE - 2,
+      UPDATE_STAGE,
+      RETIRE_STAGE
+  };
 
   localparam int unsigned POWER_W = ERR_POWER_W;
   localparam int unsigned PRODUCT_W = Z_W + PHASOR_W;
@@ -62,6 +79,11 @@ module sal_carrier
   localparam int unsigned WINDOW_SHIFT = 8;
   localparam int unsigned ARM_COMPARE_W = ACQ_W + WINDOW_SHIFT;
   localparam logic [HORIZON_W-1:0] HORIZON_MAX = HORIZON_W'(PWR_HIST_DEPTH);
+
+  localparam int unsigned ENTRY_INDEX_W = $clog2(CAPTURE_PER_WORD);
+  localparam logic [AGE_W-1:0] CAPTURE_LAST = AGE_W'(SEARCH_SYMBOLS - 1);
+  localparam logic [AGE_W-1:0] SEED_DISTANCE = AGE_W'(SEARCH_SYMBOLS - 1 + SEED_LATENCY);
+  localparam logic [SEARCH_N_W-1:0] ENTRY_LAST = SEARCH_N_W'(SEARCH_N - 1);
 
   if (CARRIER_LATENCY != RETIRE_LATENCY) begin : g_latency_check
     $error(
@@ -82,7 +104,6 @@ module sal_carrier
     );
   end
 
-  typedef logic [HEADER_INDEX_W-1:0] header_index_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
@@ -91,15 +112,22 @@ module sal_carrier
   typedef struct packed {
     chan_t                  channel;
     gen_t                   gen;
+    epoch_t                 epoch;
     qam_e                   qam;
     loop_mode_e             loop_mode;
     logic [3:0]             power_shift;
     logic [VAR_SHIFT_W-1:0] variance_shift;
     logic                   pi_mode;
+    logic                   increment;
     logic                   power_statistic;
     logic                   plateau_armed;
     logic [3:0]             loop_kp;
     logic [4:0]             loop_ki;
+    logic                   searching;
+    logic                   seed_symbol;
+    logic                   capturing;
+    logic [SEARCH_D_W-1:0]  capture_symbol;
+    logic [SEARCH_N_W-1:0]  capture_entry;
     chan_state_t            state;
   } header_t;
 
@@ -138,7 +166,6 @@ module sal_carrier
   assign slot_pi_mode = slot_mode == LOOP_TRK || slot_mode == LOOP_AUTO
                         || (slot_mode == LOOP_AUTO_GAIN1 && slot.state.tracking);
   assign slot_power_statistic = slot_mode == LOOP_TRK || slot_mode == LOOP_AUTO;
-  assign slot_hold = slot.state.age < cfg.glb.eq_hold;
 
   // Codes above 256-QAM take the 16-QAM shifts, as they slice as 16-QAM
   always_comb begin
@@ -165,29 +192,52 @@ module sal_carrier
   assign slot_plateau_armed = (horizon != '0) && !window_gap[ACQ_W]
       && ({window_gap[ACQ_W-1:0], WINDOW_SHIFT'(0)} >= ARM_COMPARE_W'(arm_symbols));
 
+  // Frequency search: the symbol searches up to the seed symbol and captures
+  // from SEARCH_START for SEARCH_SYMBOLS symbols
+  logic             search_mode;
+  logic [AGE_W-1:0] seed_age;
+  logic [  AGE_W:0] capture_offset;
+  logic             slot_searching;
+  logic             slot_capturing;
+
+  assign search_mode = slot_mode == LOOP_AUTO || slot_mode == LOOP_AUTO_GAIN1;
+  assign seed_age = AGE_W'(cfg.glb.search_start) + SEED_DISTANCE;
+  assign capture_offset = (AGE_W + 1)'(slot.state.age) - (AGE_W + 1)'(cfg.glb.search_start);
+  assign slot_searching = search_mode && cfg.glb.search_en && slot.state.age <= seed_age;
+  assign slot_capturing = slot_searching && !capture_offset[AGE_W]
+                          && capture_offset[AGE_W-1:0] <= CAPTURE_LAST;
+
+  // A searching symbol holds the equalizer whatever EQ_HOLD
+  assign slot_hold = slot.state.age < cfg.glb.eq_hold || slot_searching;
+
   // ==========================================================================
   // Slot headers and stage valids
   // ==========================================================================
-  header_t       [HEADER_DEPTH-1:0] header_ring;
-  header_t                          header_in;
-  header_index_t                    write_index;
-  logic          [  RETIRE_STAGE:1] stage_valid;
-  header_index_t [  RETIRE_STAGE:1] stage_index;
-  logic          [  DETECT_STAGE:1] hold_q;
+  header_t                  header_in;
+  header_t [     READS-1:0] header_read;
+  logic    [RETIRE_STAGE:1] stage_valid;
+  logic    [DETECT_STAGE:1] hold_q;
 
   always_comb begin
     header_in                  = '0;
     header_in.channel          = slot.channel;
     header_in.gen              = slot.ctl.gen;
+    header_in.epoch            = slot.epoch;
     header_in.qam              = slot.ctl.cfg.qam;
     header_in.loop_mode        = slot_mode;
     header_in.power_shift      = slot_power_shift;
     header_in.variance_shift   = slot_variance_shift;
     header_in.pi_mode          = slot_pi_mode;
+    header_in.increment        = slot_mode == LOOP_AUTO_GAIN1;
     header_in.power_statistic  = slot_power_statistic;
     header_in.plateau_armed    = slot_plateau_armed;
     header_in.loop_kp          = acquisition_gains ? slot.ctl.cfg.acq_kp : slot.ctl.cfg.loop_kp;
     header_in.loop_ki          = acquisition_gains ? slot.ctl.cfg.acq_ki : slot.ctl.cfg.loop_ki;
+    header_in.searching        = slot_searching;
+    header_in.seed_symbol      = slot_searching && slot.state.age == seed_age;
+    header_in.capturing        = slot_capturing;
+    header_in.capture_symbol   = capture_offset[SEARCH_D_W-1:0];
+    header_in.capture_entry    = capture_offset[SEARCH_D_W+:SEARCH_N_W];
     header_in.state            = slot.state;
     header_in.state.pend_err   = '0;
     header_in.state.pend_flags = '0;
@@ -195,31 +245,22 @@ module sal_carrier
     header_in.state.pend_leak  = slot.ctl.cfg.leak;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_index <= '0;
-    end else if (slot.valid) begin
-      write_index <= (write_index == header_index_t'(HEADER_DEPTH - 1)) ? '0 : write_index + 1'b1;
-    end
-  end
+  sal_carrier_headers #(
+      .header_t  (header_t),
+      .LAST_STAGE(RETIRE_STAGE),
+      .READS     (READS),
+      .READ_STAGE(READ_STAGE)
+  ) u_headers (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (slot.valid),
+      .header     (header_in),
+      .stage_valid(stage_valid),
+      .read       (header_read)
+  );
 
   always_ff @(posedge clk) begin
-    if (slot.valid) begin
-      header_ring[write_index] <= header_in;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid <= '0;
-    end else begin
-      stage_valid <= {stage_valid[RETIRE_STAGE-1:1], slot.valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stage_index <= {stage_index[RETIRE_STAGE-1:1], write_index};
-    hold_q      <= {hold_q[DETECT_STAGE-1:1], slot_hold};
+    hold_q <= {hold_q[DETECT_STAGE-1:1], slot_hold};
   end
 
   // ==========================================================================
@@ -274,105 +315,40 @@ module sal_carrier
   // ==========================================================================
   // Header reads
   // ==========================================================================
-  // Each read selects among the written entries only, so an index outside
-  // the ring never reaches the datapath.
-  header_index_t                   update_index;
-  header_index_t                   retire_index;
-  qam_e                            slice_qam;
-  qam_e                            slice_qam_q;
-  logic          [            3:0] power_shift;
-  logic          [            3:0] power_shift_q;
-  logic signed   [ EPS_MEAN_W-1:0] trial_lag;
-  logic signed   [ EPS_MEAN_W-1:0] trial_lag_q;
-  chan_state_t                     update_state;
-  loop_mode_e                      update_loop_mode;
-  logic                            update_pi_mode;
-  logic                            update_power_statistic;
-  logic                            update_plateau_armed;
-  logic          [VAR_SHIFT_W-1:0] update_variance_shift;
-  logic          [            3:0] update_loop_kp;
-  logic          [            4:0] update_loop_ki;
-  chan_t                           retire_channel;
-  gen_t                            retire_gen;
+  // Every read returns the whole header, and each uses only some fields.
+  // verilator lint_off UNUSEDSIGNAL
+  header_t                      update_header;
+  header_t                      retire_header;
+  // verilator lint_on UNUSEDSIGNAL
+  qam_e                         slice_qam;
+  qam_e                         slice_qam_q;
+  logic        [           3:0] power_shift_q;
+  logic signed [EPS_MEAN_W-1:0] trial_lag_q;
+  seed_entry_t                  seed_entry;
+  logic                         seed_current_q;
+  bin_t                         seed_bin_q;
 
-  assign update_index = stage_index[UPDATE_STAGE];
-  assign retire_index = stage_index[RETIRE_STAGE];
-
-  // The constellation is read one cycle ahead of the slicer
-  always_comb begin
-    slice_qam = header_ring[0].qam;
-    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
-      if (stage_index[SLICE_STAGE-1] == header_index_t'(entry)) begin
-        slice_qam = header_ring[entry].qam;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    slice_qam_q <= slice_qam;
-  end
-
-  // The power shift is read one cycle ahead of the power stage
-  always_comb begin
-    power_shift = header_ring[0].power_shift;
-    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
-      if (stage_index[POWER_STAGE-2] == header_index_t'(entry)) begin
-        power_shift = header_ring[entry].power_shift;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    power_shift_q <= power_shift;
-  end
+  assign update_header = header_read[READ_UPDATE];
+  assign retire_header = header_read[READ_RETIRE];
+  assign slice_qam = header_read[READ_SLICE].qam;
 
   // The gain-one lag is read three cycles ahead of the trial slicer, which
-  // forms its coefficients before Zd arrives
-  always_comb begin
-    trial_lag = header_ring[0].pi_mode ? '0 : header_ring[0].state.eps_mean;
-    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
-      if (stage_index[SLICE_STAGE-3] == header_index_t'(entry)) begin
-        trial_lag = header_ring[entry].pi_mode ? '0 : header_ring[entry].state.eps_mean;
-      end
-    end
+  // forms its coefficients before Zd arrives. The constellation is read one
+  // cycle ahead of the slicer and the power shift one ahead of the power
+  // stage.
+  always_ff @(posedge clk) begin
+    slice_qam_q   <= slice_qam;
+    power_shift_q <= header_read[READ_POWER].power_shift;
+    trial_lag_q   <= header_read[READ_TRIAL].pi_mode ? '0 : header_read[READ_TRIAL].state.eps_mean;
   end
+
+  // The seed table is read at the update stage and registered for the
+  // lock detector, which writes the seed two cycles later.
+  assign seed_entry = seed_table[update_header.channel];
 
   always_ff @(posedge clk) begin
-    trial_lag_q <= trial_lag;
-  end
-
-  always_comb begin
-    update_state           = header_ring[0].state;
-    update_loop_mode       = header_ring[0].loop_mode;
-    update_pi_mode         = header_ring[0].pi_mode;
-    update_power_statistic = header_ring[0].power_statistic;
-    update_plateau_armed   = header_ring[0].plateau_armed;
-    update_variance_shift  = header_ring[0].variance_shift;
-    update_loop_kp         = header_ring[0].loop_kp;
-    update_loop_ki         = header_ring[0].loop_ki;
-    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
-      if (update_index == header_index_t'(entry)) begin
-        update_state           = header_ring[entry].state;
-        update_loop_mode       = header_ring[entry].loop_mode;
-        update_pi_mode         = header_ring[entry].pi_mode;
-        update_power_statistic = header_ring[entry].power_statistic;
-        update_plateau_armed   = header_ring[entry].plateau_armed;
-        update_variance_shift  = header_ring[entry].variance_shift;
-        update_loop_kp         = header_ring[entry].loop_kp;
-        update_loop_ki         = header_ring[entry].loop_ki;
-      end
-    end
-  end
-
-  always_comb begin
-    retire_channel = header_ring[0].channel;
-    retire_gen     = header_ring[0].gen;
-    for (int unsigned entry = 1; entry < HEADER_DEPTH; entry++) begin
-      if (retire_index == header_index_t'(entry)) begin
-        retire_channel = header_ring[entry].channel;
-        retire_gen     = header_ring[entry].gen;
-      end
-    end
+    seed_current_q <= seed_entry.valid && seed_entry.epoch == update_header.epoch;
+    seed_bin_q     <= seed_entry.bin;
   end
 
   // ==========================================================================
@@ -471,17 +447,45 @@ module sal_carrier
   end
 
   // ==========================================================================
+  // Fourth power and capture of the frequency search
+  // ==========================================================================
+  capture_sum_t                          capture_sum;
+  capture_entry_t [CAPTURE_PER_WORD-2:0] capture_pending;
+  logic                                  capture_done;
+  capture_entry_t [CAPTURE_PER_WORD-1:0] capture_word;
+
+  sal_search_capture #(
+      .SUM_CYCLE(CAPTURE_SUM_STAGE - DEROTATE_STAGE)
+  ) u_search_capture (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .z            (filter_rsp.y),
+      .qam          (slice_qam),
+      .valid        (stage_valid[UPDATE_STAGE]),
+      .capturing    (update_header.capturing),
+      .symbol       (update_header.capture_symbol),
+      .entry        (update_header.capture_entry[ENTRY_INDEX_W-1:0]),
+      .cap_sum      (update_header.state.cap_sum),
+      .cap_word     (update_header.state.cap_word),
+      .cap_sum_next (capture_sum),
+      .cap_word_next(capture_pending),
+      .word_done    (capture_done),
+      .word         (capture_word)
+  );
+
+  // ==========================================================================
   // Phase loop and lock detector
   // ==========================================================================
   chan_state_t        symbol_state;
   chan_state_t        next_state;
+  chan_state_t        retire_state;
   logic               declare;
   logic               window_end;
   logic        [29:0] window_pwr;
   logic        [ 9:0] window_flags;
 
   always_comb begin
-    symbol_state            = update_state;
+    symbol_state            = update_header.state;
     symbol_state.pend_err   = gated_error_q[ERROR_HOLD];
     symbol_state.pend_flags = flags_q[ERROR_HOLD];
   end
@@ -494,19 +498,24 @@ module sal_carrier
       .thresholds     (cfg.glb),
       .valid          (stage_valid[UPDATE_STAGE]),
       .state          (symbol_state),
-      .loop_mode      (update_loop_mode),
-      .pi_mode        (update_pi_mode),
-      .power_statistic(update_power_statistic),
-      .plateau_armed  (update_plateau_armed),
-      .variance_shift (update_variance_shift),
-      .loop_kp        (update_loop_kp),
-      .loop_ki        (update_loop_ki),
+      .loop_mode      (update_header.loop_mode),
+      .pi_mode        (update_header.pi_mode),
+      .increment      (update_header.increment),
+      .searching      (update_header.searching),
+      .seed_symbol    (update_header.seed_symbol),
+      .power_statistic(update_header.power_statistic),
+      .plateau_armed  (update_header.plateau_armed),
+      .variance_shift (update_header.variance_shift),
+      .loop_kp        (update_header.loop_kp),
+      .loop_ki        (update_header.loop_ki),
       .phi            (phi),
       .eps            (eps),
       .error_power    (error_power_q[POWER_HOLD]),
       .trial_power_pos(trial_power_pos_q[TRIAL_HOLD]),
       .trial_power_neg(trial_power_neg_q[TRIAL_HOLD]),
       .sat_count      (sat_count_q[UPDATE_STAGE-DEROTATE_STAGE]),
+      .seed_current   (seed_current_q),
+      .seed_bin       (seed_bin_q),
       .next_state     (next_state),
       .declare        (declare),
       .window_end     (window_end),
@@ -514,38 +523,62 @@ module sal_carrier
       .window_flags   (window_flags)
   );
 
+  always_comb begin
+    retire_state          = next_state;
+    retire_state.cap_sum  = capture_sum;
+    retire_state.cap_word = capture_pending;
+  end
+
   // ==========================================================================
   // Retire
   // ==========================================================================
-  logic                          retire_valid_q;
-  chan_t                         retire_channel_q;
-  gen_t                          retire_gen_q;
-  chan_state_t                   retire_state_q;
-  decided_t                      retire_decided_q;
-  logic        [SAT_COUNT_W-1:0] retire_sat_count_q;
-  logic                          retire_window_end_q;
-  logic        [           29:0] retire_window_pwr_q;
-  logic        [            9:0] retire_window_flags_q;
-  logic                          retire_declare_q;
+  logic                                    retire_valid_q;
+  chan_t                                   retire_channel_q;
+  gen_t                                    retire_gen_q;
+  chan_state_t                             retire_state_q;
+  decided_t                                retire_decided_q;
+  logic           [       SAT_COUNT_W-1:0] retire_sat_count_q;
+  logic                                    retire_window_end_q;
+  logic           [                  29:0] retire_window_pwr_q;
+  logic           [                   9:0] retire_window_flags_q;
+  logic                                    retire_declare_q;
+
+  logic                                    capture_valid_q;
+  chan_t                                   capture_channel_q;
+  epoch_t                                  capture_epoch_q;
+  logic           [CAPTURE_WORD_IDX_W-1:0] capture_index_q;
+  logic                                    capture_last_q;
+  capture_entry_t [  CAPTURE_PER_WORD-1:0] capture_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retire_valid_q <= 1'b0;
+      retire_valid_q  <= 1'b0;
+      capture_valid_q <= 1'b0;
     end else begin
-      retire_valid_q <= stage_valid[RETIRE_STAGE];
+      retire_valid_q  <= stage_valid[RETIRE_STAGE];
+      capture_valid_q <= stage_valid[RETIRE_STAGE] && capture_done;
     end
   end
 
   always_ff @(posedge clk) begin
-    retire_channel_q      <= retire_channel;
-    retire_gen_q          <= retire_gen;
-    retire_state_q        <= next_state;
+    retire_channel_q      <= retire_header.channel;
+    retire_gen_q          <= retire_header.gen;
+    retire_state_q        <= retire_state;
     retire_decided_q      <= decided_q[SYMBOL_HOLD];
     retire_sat_count_q    <= sat_count_q[SAT_HOLD];
     retire_window_end_q   <= window_end;
     retire_window_pwr_q   <= window_pwr;
     retire_window_flags_q <= window_flags;
     retire_declare_q      <= declare;
+  end
+
+  // The word index is the entry index over four
+  always_ff @(posedge clk) begin
+    capture_channel_q <= retire_header.channel;
+    capture_epoch_q   <= retire_header.epoch;
+    capture_index_q   <= retire_header.capture_entry[SEARCH_N_W-1:ENTRY_INDEX_W];
+    capture_last_q    <= retire_header.capture_entry == ENTRY_LAST;
+    capture_data_q    <= capture_word;
   end
 
   always_comb begin
@@ -565,6 +598,16 @@ module sal_carrier
     retire.window_pwr    = retire_window_pwr_q;
     retire.window_flags  = retire_window_flags_q;
     retire.declare       = retire_declare_q;
+  end
+
+  always_comb begin
+    capture_wr         = '0;
+    capture_wr.valid   = capture_valid_q;
+    capture_wr.channel = capture_channel_q;
+    capture_wr.epoch   = capture_epoch_q;
+    capture_wr.word    = capture_index_q;
+    capture_wr.last    = capture_last_q;
+    capture_wr.data    = capture_data_q;
   end
 
   // Only the header and state fields of the carrier are used here
@@ -593,7 +636,7 @@ module sal_carrier
   always_comb begin
     decided_levels = QAM_LEVELS[QAM16];
     for (int unsigned code = 0; code < $size(QAM_LEVELS); code++) begin
-      if (header_ring[stage_index[DETECT_STAGE]].qam == qam_e'(code)) begin
+      if (header_read[READ_DETECT].qam == qam_e'(code)) begin
         decided_levels = QAM_LEVELS[code];
       end
     end
@@ -630,17 +673,29 @@ module sal_carrier
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[DETECT_STAGE] |-> (LEVEL_W + 1)'(decided.level_q) < decided_levels);
 
-  // Lock detector output against the state at slot start. The checks read
-  // only some fields of the header.
-  // verilator lint_off UNUSEDSIGNAL
-  header_t                   check_header;
+  // The search's seed must be in the table, and current, when the seed symbol
+  // reads it
+  seed_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[UPDATE_STAGE] && update_header.seed_symbol
+                   |-> seed_entry.valid && seed_entry.epoch == update_header.epoch);
+
+  capture_with_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_wr.valid |-> retire.valid);
+
+  // Lock detector output against the state at slot start. The lock seed is
+  // the window's eps sum times four.
+  localparam int unsigned EPS_SUM_W = $bits(slot.state.eps_sum);
+  localparam int unsigned LOCK_SEED_SHIFT = 2;
+
   chan_state_t               check_start;
-  // verilator lint_on UNUSEDSIGNAL
   logic signed [ANGLE_W-1:0] eps_1_q;
   logic signed [ANGLE_W-1:0] eps_2_q;
   logic signed [PHASE_W-1:0] integral_step;
   logic        [PHASE_W-1:0] integ_expected;
+  logic        [PHASE_W-1:0] lock_seed_expected;
   logic                      check_held;
+  logic                      check_searching;
   logic                      check_tracking_set;
   logic        [  AGE_W-1:0] age_expected;
 
@@ -649,11 +704,31 @@ module sal_carrier
     eps_2_q <= eps_1_q;
   end
 
-  assign check_header = header_ring[retire_index];
-  assign check_start = check_header.state;
-  assign integral_step = (PHASE_W'(eps_2_q) <<< (PHASE_W - ANGLE_W)) >>> check_header.loop_ki;
+  // Statistics of the lock detector: every field but the loop, the pending
+  // update, the age and the search fields
+  function automatic chan_state_t statistics(input chan_state_t state);
+    chan_state_t value;
+    value            = state;
+    value.theta      = '0;
+    value.integ      = '0;
+    value.pend_err   = '0;
+    value.pend_flags = '0;
+    value.pend_mu    = '0;
+    value.pend_leak  = '0;
+    value.age        = '0;
+    value.cap_sum    = '0;
+    value.cap_word   = '0;
+    value.seeded     = '0;
+    value.seed_bin   = '0;
+    return value;
+  endfunction
+
+  assign check_start = retire_header.state;
+  assign check_searching = retire_header.searching;
+  assign integral_step = (PHASE_W'(eps_2_q) <<< (PHASE_W - ANGLE_W)) >>> retire_header.loop_ki;
   assign integ_expected = check_start.integ + integral_step;
-  assign check_held = check_start.age < cfg.glb.eq_hold;
+  assign lock_seed_expected = PHASE_W'(EPS_SUM_W'(check_start.eps_sum + eps_2_q)) <<< LOCK_SEED_SHIFT;
+  assign check_held = check_start.age < cfg.glb.eq_hold || check_searching;
   assign check_tracking_set = next_state.tracking && !check_start.tracking;
   assign age_expected = (&check_start.age) ? check_start.age : check_start.age + 1'b1;
 
@@ -670,24 +745,66 @@ module sal_carrier
   tracking_restored_by_declaration :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] && declare
-                   |-> next_state.tracking == (check_header.loop_mode == LOOP_TRK));
+                   |-> next_state.tracking == (retire_header.loop_mode == LOOP_TRK));
 
   tracking_set_by_automatic_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] && check_tracking_set
                    |-> next_state.locked && !check_start.locked
-                   && (check_header.loop_mode == LOOP_AUTO
-                       || check_header.loop_mode == LOOP_AUTO_GAIN1));
+                   && (retire_header.loop_mode == LOOP_AUTO
+                       || retire_header.loop_mode == LOOP_AUTO_GAIN1));
 
   automatic_lock_keeps_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && check_header.loop_mode == LOOP_AUTO
+                   stage_valid[RETIRE_STAGE] && retire_header.loop_mode == LOOP_AUTO
+                   && !check_searching
                    |-> next_state.integ == integ_expected);
 
   gain_one_keeps_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && !check_header.pi_mode && !check_tracking_set
+                   stage_valid[RETIRE_STAGE] && !retire_header.pi_mode && !check_searching
+                   && !check_tracking_set
                    |-> next_state.integ == check_start.integ);
+
+  gain_one_lock_adds_window_mean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && !retire_header.pi_mode && !check_searching
+                   && check_tracking_set
+                   |-> next_state.integ == check_start.integ + lock_seed_expected);
+
+  searching_freezes_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && check_searching
+                   |-> next_state.theta == check_start.theta
+                   && (retire_header.seed_symbol || next_state.integ == check_start.integ));
+
+  seed_symbol_starts_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && retire_header.seed_symbol
+                   |-> next_state.seeded
+                   && next_state.integ == PHASE_W'(next_state.seed_bin) <<< SEED_SHIFT);
+
+  seed_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && !retire_header.seed_symbol
+                   |-> next_state.seeded == check_start.seeded
+                   && next_state.seed_bin == check_start.seed_bin);
+
+  searching_skips_lock_detector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && check_searching
+                   |-> !declare && !window_end
+                   && statistics(
+      next_state
+  ) == statistics(
+      check_start
+  ));
+
+  capture_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && !retire_header.capturing
+                   |-> !capture_done && capture_sum == check_start.cap_sum
+                   && capture_pending == check_start.cap_word);
 
   age_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -722,13 +839,13 @@ module sal_carrier
 
   trial_sums_accumulate :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && !check_window_short
+                   stage_valid[RETIRE_STAGE] && !check_searching && !check_window_short
                    |-> (TRIAL_SUM_W + 1)'(next_state.trial_pos64) == trial_pos_expected
                    && (TRIAL_SUM_W + 1)'(next_state.trial_neg64) == trial_neg_expected);
 
   trial_sums_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && check_window_short
+                   stage_valid[RETIRE_STAGE] && !check_searching && check_window_short
                    |-> next_state.trial_pos64 == '0 && next_state.trial_neg64 == '0);
 
   declare_clears_trial_run :

@@ -20,6 +20,8 @@ rtl/sal_trial_slicer.sv
 rtl/sal_detector.sv
 rtl/sal_phase_loop.sv
 rtl/sal_lock_detector.sv
+rtl/sal_search_capture.sv
+rtl/sal_carrier_headers.sv
 rtl/sal_carrier.sv
 rtl/sal_egress.sv
 rtl/sal_admission.sv

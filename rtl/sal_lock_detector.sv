@@ -16,6 +16,9 @@ module sal_lock_detector
     input  chan_state_t                   state,
     input  loop_mode_e                    loop_mode,
     input  logic                          pi_mode,
+    input  logic                          increment,
+    input  logic                          searching,
+    input  logic                          seed_symbol,
     input  logic                          power_statistic,
     input  logic                          plateau_armed,
     input  logic        [VAR_SHIFT_W-1:0] variance_shift,
@@ -27,6 +30,9 @@ module sal_lock_detector
     input  logic        [    POWER_W-1:0] trial_power_pos,
     input  logic        [    POWER_W-1:0] trial_power_neg,
     input  logic        [SAT_COUNT_W-1:0] sat_count,
+    // Cycle 1: the seed-table entry of a seed symbol
+    input  logic                          seed_current,
+    input  bin_t                          seed_bin,
     // Cycle 2, combinational
     output chan_state_t                   next_state,
     output logic                          declare,
@@ -51,6 +57,7 @@ module sal_lock_detector
   localparam int unsigned RUN_W = $bits(state.lock_run);
   localparam int unsigned ACQ_W = $bits(state.acq_windows);
   localparam int unsigned LOCK_VAR_W = $bits(thresholds.lock_var);
+  localparam int unsigned WIN_COUNT_W = $bits(state.win_count);
   localparam int unsigned SHORT_WINDOW_W = 6;
 
   localparam int unsigned SQUARE_W = 2 * ANGLE_W;
@@ -60,7 +67,7 @@ module sal_lock_detector
   localparam int unsigned MEAN_W = EPS_SUM_W - MEAN_SHIFT;
   localparam int unsigned FIX_BASE_W = ANGLE_W + 1;
   localparam int unsigned MARGIN_W = VAR_W + VARIANCE_SHIFT + 4;
-  localparam int unsigned SEED_SHIFT = PHASE_W - ANGLE_W - MEAN_SHIFT;
+  localparam int unsigned WINDOW_SEED_SHIFT = PHASE_W - ANGLE_W - MEAN_SHIFT;
 
   localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(2);
   localparam logic [ACQ_W-1:0] ACQ_MAX = '1;
@@ -82,7 +89,7 @@ module sal_lock_detector
     logic [3:0]                   pend_leak;
     logic                         locked;
     logic                         tracking;
-    logic [7:0]                   win_count;
+    logic [WIN_COUNT_W-1:0]       win_count;
     logic [VAR_W-1:0]             var_sum;
     history_t                     pwr_hist;
     logic [RUN_W-1:0]             lock_run;
@@ -90,6 +97,8 @@ module sal_lock_detector
     logic [RUN_W-1:0]             trial_run;
     logic [ACQ_W-1:0]             acq_windows;
     logic signed [EPS_MEAN_W-1:0] eps_mean;
+    logic                         seeded;
+    bin_t                         seed_bin;
   } carried_t;
 
   function automatic logic [RUN_W-1:0] run_step(input logic [RUN_W-1:0] run);
@@ -117,6 +126,8 @@ module sal_lock_detector
       .clk       (clk),
       .eps       (eps),
       .pi_mode   (pi_mode),
+      .increment (increment),
+      .freeze    (searching),
       .loop_kp   (loop_kp),
       .loop_ki   (loop_ki),
       .theta     (state.theta),
@@ -128,6 +139,22 @@ module sal_lock_detector
   // ==========================================================================
   // Cycle 0: running sums
   // ==========================================================================
+  // A searching symbol adds nothing and ends no window, so every statistic
+  // keeps its value and only the age counts.
+  logic signed [    ANGLE_W-1:0] eps_used;
+  logic        [    POWER_W-1:0] error_power_used;
+  logic        [    POWER_W-1:0] trial_power_pos_used;
+  logic        [    POWER_W-1:0] trial_power_neg_used;
+  logic        [SAT_COUNT_W-1:0] sat_count_used;
+  logic        [            1:0] flags_used;
+
+  assign eps_used = searching ? '0 : eps;
+  assign error_power_used = searching ? '0 : error_power;
+  assign trial_power_pos_used = searching ? '0 : trial_power_pos;
+  assign trial_power_neg_used = searching ? '0 : trial_power_neg;
+  assign sat_count_used = searching ? '0 : sat_count;
+  assign flags_used = searching ? '0 : state.pend_flags;
+
   // eps * eps is formed from phi * phi so that the multiplier does not wait
   // for the fold. A folded eps is +-2^15 - phi, which adds 2^22 -+ 2^8 phi to
   // the square after the shift by eight.
@@ -147,8 +174,8 @@ module sal_lock_detector
   assign phi_signed = $signed(phi);
   assign fix_base = fold_positive ? QUARTER_TURN - FIX_BASE_W'(phi_signed)
                                   : QUARTER_TURN + FIX_BASE_W'(phi_signed);
-  assign eps_sum_new = state.eps_sum + EPS_SUM_W'(eps);
-  assign sat_sum_wide = (SAT_SUM_W + 1)'(state.sat_sum) + (SAT_SUM_W + 1)'(sat_count);
+  assign eps_sum_new = state.eps_sum + EPS_SUM_W'(eps_used);
+  assign sat_sum_wide = (SAT_SUM_W + 1)'(state.sat_sum) + (SAT_SUM_W + 1)'(sat_count_used);
 
   // The reference is the window H earlier, with H = min(horizon, 4). When H
   // is zero the rule is never armed and the reference is not used.
@@ -158,6 +185,8 @@ module sal_lock_detector
   assign plateau_reference_shifted = plateau_reference >> thresholds.plateau_shift;
   assign age_new = (state.age == AGE_MAX) ? AGE_MAX : state.age + 1'b1;
 
+  logic                           searching_1_q;
+  logic                           seed_symbol_1_q;
   logic                           window_short_1_q;
   logic                           window_long_1_q;
   logic                           power_statistic_1_q;
@@ -192,8 +221,7 @@ module sal_lock_detector
   assign sat_sum_new = sat_sum_wide[SAT_SUM_W] ? SAT_SUM_MAX : sat_sum_wide[SAT_SUM_W-1:0];
   assign acq_windows_new = (state.acq_windows == ACQ_MAX) ? ACQ_MAX : state.acq_windows + 1'b1;
   assign var_room = (VAR_W + 1)'(thresholds.unlock_var) - (VAR_W + 1)'(state.var_sum);
-  assign flag_sum_new = state.flag_sum + FLAG_SUM_W'(state.pend_flags[0])
-                        + FLAG_SUM_W'(state.pend_flags[1]);
+  assign flag_sum_new = state.flag_sum + FLAG_SUM_W'(flags_used[0]) + FLAG_SUM_W'(flags_used[1]);
 
   always_comb begin
     carried.pend_err    = state.pend_err;
@@ -210,25 +238,29 @@ module sal_lock_detector
     carried.trial_run   = state.trial_run;
     carried.acq_windows = state.acq_windows;
     carried.eps_mean    = state.eps_mean;
+    carried.seeded      = state.seeded;
+    carried.seed_bin    = state.seed_bin;
   end
 
   always_ff @(posedge clk) begin
-    window_short_1_q    <= &state.win_count[SHORT_WINDOW_W-1:0];
-    window_long_1_q     <= &state.win_count;
+    searching_1_q       <= searching;
+    seed_symbol_1_q     <= seed_symbol;
+    window_short_1_q    <= !searching && (&state.win_count[SHORT_WINDOW_W-1:0]);
+    window_long_1_q     <= !searching && (&state.win_count);
     power_statistic_1_q <= power_statistic;
     plateau_armed_1_q   <= plateau_armed;
     auto_mode_1_q       <= loop_mode == LOOP_AUTO;
     seed_allowed_1_q    <= loop_mode == LOOP_AUTO_GAIN1;
     trk_mode_1_q        <= loop_mode == LOOP_TRK;
-    fold_1_q            <= fold_positive || fold_negative;
+    fold_1_q            <= !searching && (fold_positive || fold_negative);
     fix_base_1_q        <= fix_base;
     phi_square_1_q      <= phi_signed * phi_signed;
     eps_sum_1_q         <= eps_sum_new;
     eps_sq_sum_1_q      <= state.eps_sq_sum;
-    pwr64_1_q           <= state.pwr64 + PWR64_W'(error_power);
-    trial_pos64_1_q     <= state.trial_pos64 + PWR64_W'(trial_power_pos);
-    trial_neg64_1_q     <= state.trial_neg64 + PWR64_W'(trial_power_neg);
-    pwr256_1_q          <= state.pwr256 + WINDOW_PWR_W'(error_power);
+    pwr64_1_q           <= state.pwr64 + PWR64_W'(error_power_used);
+    trial_pos64_1_q     <= state.trial_pos64 + PWR64_W'(trial_power_pos_used);
+    trial_neg64_1_q     <= state.trial_neg64 + PWR64_W'(trial_power_neg_used);
+    pwr256_1_q          <= state.pwr256 + WINDOW_PWR_W'(error_power_used);
     sat_sum_1_q         <= sat_sum_new;
     flag_sum_1_q        <= flag_sum_new;
     acq_windows_1_q     <= acq_windows_new;
@@ -260,7 +292,7 @@ module sal_lock_detector
   assign mean = eps_sum_1_q[EPS_SUM_W-1:MEAN_SHIFT];
   assign square_fix = fold_1_q ? (FIX_BASE_W + SQUARE_SHIFT)'(fix_base_1_q) <<< SQUARE_SHIFT : '0;
   assign eps_sq_sum_term = MARGIN_W'(eps_sq_sum_1_q);
-  assign square_term = MARGIN_W'(phi_square_1_q >>> SQUARE_SHIFT);
+  assign square_term = searching_1_q ? '0 : MARGIN_W'(phi_square_1_q >>> SQUARE_SHIFT);
   assign fix_term = MARGIN_W'(square_fix);
 
   // Each sum is written out in full so that it maps to one carry-save tree
@@ -285,6 +317,10 @@ module sal_lock_detector
                           && (trial_neg64_1_q < pwr64_half);
   assign rotated_grid = trial_pos_fits || trial_neg_fits;
 
+  logic                           searching_2_q;
+  logic                           seed_symbol_2_q;
+  logic                           seed_current_2_q;
+  bin_t                           seed_bin_2_q;
   logic                           window_short_2_q;
   logic                           window_long_2_q;
   logic                           power_statistic_2_q;
@@ -316,6 +352,10 @@ module sal_lock_detector
   carried_t                       state_2_q;
 
   always_ff @(posedge clk) begin
+    searching_2_q         <= searching_1_q;
+    seed_symbol_2_q       <= seed_symbol_1_q;
+    seed_current_2_q      <= seed_current;
+    seed_bin_2_q          <= seed_bin;
     window_short_2_q      <= window_short_1_q;
     window_long_2_q       <= window_long_1_q;
     power_statistic_2_q   <= power_statistic_1_q;
@@ -428,7 +468,20 @@ module sal_lock_detector
   // ==========================================================================
   // Next state
   // ==========================================================================
-  history_t history;
+  // The seed symbol starts the loop from the search's peak, or from zero when
+  // the seed-table entry is missing or stale.
+  history_t               history;
+  logic                   seed_taken;
+  logic     [PHASE_W-1:0] search_seed;
+  logic     [PHASE_W-1:0] window_seed;
+  logic     [PHASE_W-1:0] integ_next;
+
+  assign seed_taken = seed_symbol_2_q && seed_current_2_q;
+  assign search_seed = seed_taken ? PHASE_W'(seed_bin_2_q) <<< SEED_SHIFT : '0;
+  assign window_seed = PHASE_W'(eps_sum_2_q) <<< WINDOW_SEED_SHIFT;
+  assign integ_next = seed_symbol_2_q ? search_seed
+                    : seed_integ ? loop_integ + window_seed
+                    : loop_integ;
 
   assign history = window_long_2_q ? {state_2_q.pwr_hist[PWR_HIST_DEPTH-2:0], pwr256_2_q}
                                    : state_2_q.pwr_hist;
@@ -436,14 +489,14 @@ module sal_lock_detector
   always_comb begin
     next_state             = '0;
     next_state.theta       = loop_theta;
-    next_state.integ       = seed_integ ? PHASE_W'(eps_sum_2_q) <<< SEED_SHIFT : loop_integ;
+    next_state.integ       = integ_next;
     next_state.pend_err    = state_2_q.pend_err;
     next_state.pend_flags  = state_2_q.pend_flags;
     next_state.pend_mu     = state_2_q.pend_mu;
     next_state.pend_leak   = state_2_q.pend_leak;
     next_state.locked      = !declare && (lock_now || state_2_q.locked);
     next_state.tracking    = declare ? trk_mode_2_q : start_tracking || state_2_q.tracking;
-    next_state.win_count   = state_2_q.win_count + 1'b1;
+    next_state.win_count   = state_2_q.win_count + WIN_COUNT_W'(!searching_2_q);
     next_state.eps_sum     = window_short_2_q ? '0 : eps_sum_2_q;
     next_state.eps_sq_sum  = window_short_2_q ? '0 : eps_sq_sum_2_q;
     next_state.var_sum     = var_sum;
@@ -460,16 +513,23 @@ module sal_lock_detector
     next_state.trial_run   = trial_run_final;
     next_state.acq_windows = acq_windows;
     next_state.eps_mean    = window_short_2_q ? eps_mean_2_q : state_2_q.eps_mean;
+    next_state.seeded      = seed_taken || state_2_q.seeded;
+    next_state.seed_bin    = seed_taken ? seed_bin_2_q : state_2_q.seed_bin;
   end
 
   assign window_end   = window_long_2_q;
   assign window_pwr   = window_long_2_q ? pwr256_2_q : '0;
   assign window_flags = window_long_2_q ? flag_sum_2_q : '0;
 
+  // The capture fields are retired by the carrier
+  logic capture_unused;
+  assign capture_unused = ^{state.cap_sum, state.cap_word};
+
   logic thresholds_unused;
   assign thresholds_unused = ^{thresholds.agc_target, thresholds.block_timeout,
                                thresholds.agc_fast_len, thresholds.agc_fast_shift,
-                               thresholds.eq_hold, thresholds.plateau_arm};
+                               thresholds.eq_hold, thresholds.plateau_arm, thresholds.search_en,
+                               thresholds.search_start};
 
   // ==========================================================================
   // Assertions
@@ -490,8 +550,10 @@ module sal_lock_detector
     end
   end
 
-  assign trial_pos64_wide = (PWR64_W + 1)'(state.trial_pos64) + (PWR64_W + 1)'(trial_power_pos);
-  assign trial_neg64_wide = (PWR64_W + 1)'(state.trial_neg64) + (PWR64_W + 1)'(trial_power_neg);
+  assign trial_pos64_wide = (PWR64_W + 1)'(state.trial_pos64)
+                            + (PWR64_W + 1)'(trial_power_pos_used);
+  assign trial_neg64_wide = (PWR64_W + 1)'(state.trial_neg64)
+                            + (PWR64_W + 1)'(trial_power_neg_used);
   assign trial_bound = ((PWR64_W + 1)'(state.win_count[SHORT_WINDOW_W-1:0]) + 1'b1)
                        * (PWR64_W + 1)'({POWER_W{1'b1}});
 

@@ -12,6 +12,8 @@ module sal_phase_loop
     // Cycle 0
     input  logic signed [ANGLE_W-1:0] eps,
     input  logic                      pi_mode,
+    input  logic                      increment,
+    input  logic                      freeze,
     input  logic        [   KP_W-1:0] loop_kp,
     input  logic        [   KI_W-1:0] loop_ki,
     input  logic        [PHASE_W-1:0] theta,
@@ -36,6 +38,8 @@ module sal_phase_loop
   phase_t integ_q;
   phase_t theta_integ_q;
   logic   pi_mode_q;
+  logic   increment_q;
+  logic   freeze_q;
 
   assign detector_phase = PHASE_W'(eps) <<< ANGLE_SHIFT;
 
@@ -47,17 +51,23 @@ module sal_phase_loop
     integ_q          <= integ;
     theta_integ_q    <= theta + integ;
     pi_mode_q        <= pi_mode;
+    increment_q      <= increment;
+    freeze_q         <= freeze;
   end
 
   // ==========================================================================
   // Cycle 1: phase and integrator update, modulo a full circle
   // ==========================================================================
+  // The gain-one form adds the integrator as a fixed increment when asked
   always_ff @(posedge clk) begin
-    if (pi_mode_q) begin
+    if (freeze_q) begin
+      theta_next <= theta_q;
+      integ_next <= integ_q;
+    end else if (pi_mode_q) begin
       theta_next <= theta_integ_q + proportional_q + integral_q;
       integ_next <= integ_q + integral_q;
     end else begin
-      theta_next <= theta_q + detector_phase_q;
+      theta_next <= (increment_q ? theta_integ_q : theta_q) + detector_phase_q;
       integ_next <= integ_q;
     end
   end
