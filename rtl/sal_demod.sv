@@ -77,6 +77,15 @@ module sal_demod
   retire_t                                            retire;
   egress_events_t                                     egress_events;
 
+  // The frequency search is not connected yet: no seed is ever present and
+  // the capture words are dropped.
+  seed_entry_t     [NUM_CHANNELS-1:0]                 seed_table;
+  // verilator lint_off UNUSEDSIGNAL
+  capture_wr_t                                        capture_wr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign seed_table = '0;
+
   // --------------------------------------------------------------------------
   // Control
   // --------------------------------------------------------------------------
@@ -218,16 +227,20 @@ module sal_demod
   // Carrier and slicer
   // --------------------------------------------------------------------------
   sal_carrier #(
-      .slot_t  (slot_t),
-      .rsp_t   (filter_rsp_t),
-      .retire_t(retire_t)
+      .slot_t      (slot_t),
+      .rsp_t       (filter_rsp_t),
+      .retire_t    (retire_t),
+      .capture_wr_t(capture_wr_t),
+      .seed_entry_t(seed_entry_t)
   ) u_carrier (
       .clk       (clk),
       .rst_n     (rst_sync_n),
       .cfg       (cfg),
       .slot      (slot),
       .filter_rsp(filter_rsp),
-      .retire    (retire)
+      .seed_table(seed_table),
+      .retire    (retire),
+      .capture_wr(capture_wr)
   );
 
   // --------------------------------------------------------------------------
