@@ -31,7 +31,7 @@ module sal_search_capture
   // Sizes
   // --------------------------------------------------------------------------
   localparam int unsigned ENTRY_INDEX_W = $clog2(CAPTURE_PER_WORD);
-  localparam int unsigned WEIGHTED_CYCLE = 6;
+  localparam int unsigned WEIGHTED_CYCLE = 5;
   localparam int unsigned WEIGHTED_HOLD = SUM_CYCLE - WEIGHTED_CYCLE;
 
   localparam int unsigned SQUARE_W = 2 * Z_W;
