@@ -70,7 +70,7 @@ module sal_search_capture
     weighted_t i;
   } weighted_pair_t;
 
-  // (value + 2^(shift - 1)) >>> shift, clamped to width bits
+  // round() and satN() of the algorithm
   function automatic logic signed [POWER4_W-1:0] round_shift(
       input logic signed [POWER4_W-1:0] value, input int unsigned shift);
     return (value + (POWER4_W'(1) <<< (shift - 1))) >>> shift;
