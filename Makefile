@@ -150,8 +150,8 @@ sal_engine_TOP   := tb_sal_engine
 sal_engine_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
   rtl/sal_eq_filter_lane.sv rtl/sal_eq_update_lane.sv rtl/sal_equalizer.sv \
   rtl/sal_phasor.sv rtl/sal_slicer.sv rtl/sal_trial_slicer.sv rtl/sal_detector.sv rtl/sal_error_power.sv \
-  rtl/sal_stop_and_go.sv rtl/sal_phase_loop.sv rtl/sal_lock_detector.sv rtl/sal_carrier.sv \
-  dv/model/sal_model_pkg.sv dv/unit/engine/tb_sal_engine.sv
+  rtl/sal_stop_and_go.sv rtl/sal_phase_loop.sv rtl/sal_lock_detector.sv rtl/sal_search_capture.sv \
+  rtl/sal_carrier_headers.sv rtl/sal_carrier.sv dv/model/sal_model_pkg.sv dv/unit/engine/tb_sal_engine.sv
 sal_engine_FLAGS := +incdir+dv/model +incdir+dv/unit/common
 sal_engine_ARGS  := +seed=1
 
