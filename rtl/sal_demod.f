@@ -22,6 +22,8 @@ rtl/sal_phase_loop.sv
 rtl/sal_lock_detector.sv
 rtl/sal_twiddle_rom.sv
 rtl/sal_freq_search.sv
+rtl/sal_search_capture.sv
+rtl/sal_carrier_headers.sv
 rtl/sal_carrier.sv
 rtl/sal_egress.sv
 rtl/sal_admission.sv

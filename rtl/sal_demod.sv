@@ -225,9 +225,11 @@ module sal_demod
   // Carrier and slicer
   // --------------------------------------------------------------------------
   sal_carrier #(
-      .slot_t  (slot_t),
-      .rsp_t   (filter_rsp_t),
-      .retire_t(retire_t)
+      .slot_t      (slot_t),
+      .rsp_t       (filter_rsp_t),
+      .retire_t    (retire_t),
+      .capture_wr_t(capture_wr_t),
+      .seed_entry_t(seed_entry_t)
   ) u_carrier (
       .clk       (clk),
       .rst_n     (rst_sync_n),
