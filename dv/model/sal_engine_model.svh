@@ -16,12 +16,17 @@ typedef struct {
   logic signed [15:0]     eps;
   logic [PHASE_W-1:0]     theta_before;
   logic [PHASE_W-1:0]     theta_after;
+  logic [PHASE_W-1:0]     integ_before;
   logic                   hold;
   logic                   pi_loop;
   logic                   pwr_stat;
   logic                   armed;
   logic                   lock_now;
   logic                   seeded;
+  logic                   searching;
+  logic                   capture_done;
+  bin_t                   search_bin;
+  logic                   seed_applied;
   logic                   declare;
   logic                   window_end;
   logic [PWR256_W-1:0]    window_pwr;
@@ -48,6 +53,12 @@ class sal_engine_model;
   longint delay_q[MODEL_TAPS];
   chan_state_t st;
   chan_cfg_t cfg;
+
+  // Capture entries of the running search and the seed-table entry, which
+  // the model always holds for the current search
+  capture_entry_t entries[SEARCH_N];
+  bit seed_valid;
+  bin_t seed_bin;
 
   function new();
     cfg = '0;
@@ -78,6 +89,11 @@ class sal_engine_model;
     st = '0;
     st.pwr_hist = '1;
     st.tracking = cfg.loop_mode == LOOP_TRK;
+    for (int n = 0; n < SEARCH_N; n++) begin
+      entries[n] = '0;
+    end
+    seed_valid = 1'b0;
+    seed_bin   = '0;
   endfunction
 
   // ==========================================================================
@@ -348,15 +364,31 @@ class sal_engine_model;
     bit pwr_stat;
     bit hold;
     bit locked;
+    bit searching;
+    longint age;
+    longint first;
+    longint last;
+    longint seed_age;
 
     result.index = 0;
     result.init = INIT_NONE;
     result.window_pwr = '0;
     result.window_flags = '0;
     result.symbol.lock = 1'b0;
+    result.capture_done = 1'b0;
+    result.search_bin = '0;
+    result.seed_applied = 1'b0;
     code = qam_code(cfg.qam);
     locked = st.locked;
-    hold = zext(64'(st.age), AGE_W) < zext(64'(glb.eq_hold), AID_COUNT_W);
+
+    // Search window by age, and the hold it forces
+    age = zext(64'(st.age), AGE_W);
+    first = zext(64'(glb.search_start), SEARCH_START_W);
+    last = first + longint'(SEARCH_SYMBOLS) - 1;
+    seed_age = last + longint'(SEED_LATENCY);
+    searching = (cfg.loop_mode == LOOP_AUTO || cfg.loop_mode == LOOP_AUTO_GAIN1) &&
+        glb.search_en && age <= seed_age;
+    hold = age < zext(64'(glb.eq_hold), AID_COUNT_W) || searching;
 
     // Loop form, gains and lock statistic of the mode
     case (cfg.loop_mode)
@@ -460,9 +492,13 @@ class sal_engine_model;
     eps = arcsine(zd_i, zd_q, d_i, d_q);
     detector = eps * 256;
     integ = zext(64'(st.integ), PHASE_W);
-    if (pi_loop) begin
+    if (searching) begin
+      // Loop frozen for the search
+    end else if (pi_loop) begin
       integ = wrap_u(integ + (detector >>> ki), PHASE_W);
       theta = wrap_u(theta + (detector >>> kp) + integ, PHASE_W);
+    end else if (cfg.loop_mode == LOOP_AUTO_GAIN1) begin
+      theta = wrap_u(theta + detector + integ, PHASE_W);
     end else begin
       theta = wrap_u(theta + detector, PHASE_W);
     end
@@ -474,9 +510,11 @@ class sal_engine_model;
     result.phasor_sin = 16'(s);
     result.eps = 16'(eps);
     result.theta_before = st.theta;
+    result.integ_before = st.integ;
     result.hold = hold;
     result.pi_loop = pi_loop;
     result.pwr_stat = pwr_stat;
+    result.searching = searching;
     result.flags = {flag_q, flag_i};
     result.symbol.hard_i = LEVEL_W'((level_i + QAM_L[code] - 1) / 2);
     result.symbol.hard_q = LEVEL_W'((level_q + QAM_L[code] - 1) / 2);
@@ -491,13 +529,69 @@ class sal_engine_model;
     st.theta = PHASE_W'(theta);
     st.integ = PHASE_W'(integ);
 
-    lock_detector(result, eps, e_i, e_q, trial_pos, trial_neg, longint'(flag_i) + longint'(flag_q),
-                  clamped, pwr_stat, code, glb);
+    if (searching) begin
+      if (age >= first && age <= last) begin
+        capture(result, result.z, age - first);
+      end
+      if (age == seed_age) begin
+        apply_seed(result);
+      end
+      st.age = AGE_W'(clamp(age + 1, 0, (ONE <<< AGE_W) - 1));
+      result.window_end = 1'b0;
+      result.armed = 1'b0;
+      result.lock_now = 1'b0;
+      result.seeded = 1'b0;
+      result.declare = 1'b0;
+    end else begin
+      lock_detector(result, eps, e_i, e_q, trial_pos, trial_neg,
+                    longint'(flag_i) + longint'(flag_q), clamped, pwr_stat, code, glb);
+    end
 
     result.theta_after = st.theta;
     result.symbol.lock = st.locked;
     result.state = st;
     return result;
+  endfunction
+
+  // ==========================================================================
+  // Search capture and seed
+  // ==========================================================================
+  // offset is the symbol's age less SEARCH_START
+  function void capture(inout sal_eng_result_t result, input cplx_t z, input longint offset);
+    capture_sum_t   total;
+    capture_entry_t value;
+    longint unsigned power;
+    int unsigned    index;
+    total = sal_search_model::accumulate(st.cap_sum, sal_search_model::fourth_power(z, cfg.qam));
+    if (wrap_u(offset, SEARCH_D_W) != longint'(SEARCH_D) - 1) begin
+      st.cap_sum = total;
+      return;
+    end
+    value = sal_search_model::entry(total);
+    st.cap_sum = '0;
+    index = int'(offset >>> SEARCH_D_W);
+    if (index % CAPTURE_PER_WORD != CAPTURE_PER_WORD - 1) begin
+      st.cap_word[index%CAPTURE_PER_WORD] = value;
+    end
+    entries[index] = value;
+    if (index == SEARCH_N - 1) begin
+      seed_bin = sal_search_model::peak(entries, power);
+      seed_valid = 1'b1;
+      result.capture_done = 1'b1;
+      result.search_bin = seed_bin;
+    end
+  endfunction
+
+  // Without an entry for the current search the integrator starts from zero.
+  function void apply_seed(inout sal_eng_result_t result);
+    if (!seed_valid) begin
+      st.integ = '0;
+      return;
+    end
+    st.integ = sal_search_model::seed(seed_bin);
+    st.seeded = 1'b1;
+    st.seed_bin = seed_bin;
+    result.seed_applied = 1'b1;
   endfunction
 
   // ==========================================================================
@@ -665,7 +759,7 @@ class sal_engine_model;
       end
       if (cfg.loop_mode == LOOP_AUTO_GAIN1) begin
         st.tracking = 1'b1;
-        st.integ = PHASE_W'(seed);
+        st.integ = PHASE_W'(wrap_u(zext(64'(st.integ), PHASE_W) + seed, PHASE_W));
         result.seeded = 1'b1;
       end
     end

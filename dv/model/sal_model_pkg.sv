@@ -15,7 +15,7 @@ package sal_model_pkg;
   localparam int unsigned RESET_LOCK_PWR = 81920;
   localparam int unsigned RESET_UNLOCK_PWR = 524288;
   localparam int unsigned RESET_PLATEAU_SHIFT = 4;
-  localparam int unsigned RESET_ACQ_TIMEOUT = 32;
+  localparam int unsigned RESET_ACQ_TIMEOUT = 64;
   localparam int unsigned RESET_SAT_LIMIT = 64;
   localparam int unsigned RESET_BLOCK_TIMEOUT = 1024;
   localparam int unsigned RESET_AGC_FAST_LEN = 256;
@@ -23,6 +23,8 @@ package sal_model_pkg;
   localparam int unsigned RESET_EQ_HOLD = 256;
   localparam int unsigned RESET_PLATEAU_ARM = 4095;
   localparam int unsigned RESET_PLATEAU_HORIZON = 4;
+  localparam int unsigned RESET_SEARCH_EN = 1;
+  localparam int unsigned RESET_SEARCH_START = 256;
 
   localparam logic [31:0] RESET_CFG0 = 32'h0121_0000;
   localparam logic [31:0] RESET_CFG1 = 32'h0700_100F;
@@ -82,10 +84,13 @@ package sal_model_pkg;
     glb.eq_hold = AID_COUNT_W'(RESET_EQ_HOLD);
     glb.plateau_arm = AID_COUNT_W'(RESET_PLATEAU_ARM);
     glb.plateau_horizon = 3'(RESET_PLATEAU_HORIZON);
+    glb.search_en = 1'(RESET_SEARCH_EN);
+    glb.search_start = SEARCH_START_W'(RESET_SEARCH_START);
     return glb;
   endfunction
 
   `include "sal_model_math.svh"
+  `include "sal_search_model.svh"
   `include "sal_fe_model.svh"
   `include "sal_engine_model.svh"
   `include "sal_chan_model.svh"

@@ -22,7 +22,8 @@ Writes five vector files into DIR for the SystemVerilog model check:
     eng_in.txt   engine stimulus, one record per line
                  G lock_var unlock_var lock_pwr unlock_pwr plateau_shift
                    sat_limit acq_timeout eq_hold plateau_arm
-                   plateau_horizon                     global settings
+                   plateau_horizon search_en search_start
+                                                       global settings
                  C qam mu_acq mu_trk leak ref_tap loop_mode loop_kp loop_ki
                    acq_kp acq_ki auto_reacq            commit for next symbol
                  I kind                                1 full, 2 reacquire
@@ -30,7 +31,8 @@ Writes five vector files into DIR for the SystemVerilog model check:
                                                        deposit now, or at the
                                                        next pick when at_pick
                  S n0.i n0.q n1.i n1.q                 one symbol (n0 older)
-    eng_exp.txt  one line per S record, fields in ENGINE_FIELDS order, then
+    eng_exp.txt  one line per S record, fields in ENGINE_FIELDS order (the
+                 search state after the lock detector state), then
                  the 48 taps (I Q) and the 48 delay samples (I Q)
 
 Integers throughout. Python's >> on negative integers rounds towards minus
@@ -71,14 +73,15 @@ STATE_FIELDS = (
     "locked", "tracking", "win_count", "eps_sum", "eps_sq_sum", "var_sum",
     "pwr64", "trial_pos64", "trial_neg64", "pwr256", "hist0", "hist1", "hist2", "hist3",
     "age", "sat_sum", "flag_sum", "lock_run", "bad_run", "trial_run", "acq_windows",
-    "eps_mean",
+    "eps_mean", "cap_sum_i", "cap_sum_q", "cap_word0_i", "cap_word0_q", "cap_word1_i",
+    "cap_word1_q", "cap_word2_i", "cap_word2_q", "search_seeded", "seed_bin",
 )
 
 ENGINE_FIELDS = (
     "index", "init", "sat_count", "z_i", "z_q", "theta_in", "cos", "sin", "zd_i", "zd_q",
     "hard_i", "hard_q", "soft_i", "soft_q", "flags", "eps", "lock", "declare",
     "window_end", "window_pwr", "window_flags", "hold", "pi_loop", "pwr_stat", "armed",
-    "lock_now", "seeded",
+    "lock_now", "seeded", "searching", "capture_done", "search_bin", "seed_applied",
 ) + STATE_FIELDS
 
 
@@ -285,6 +288,125 @@ def rotate_by_phasor(point, cos, sin):
             rshift_round(point[1] * cos + point[0] * sin, 14))
 
 
+# ============================================================================
+# Frequency search: ring-weighted fourth power, capture, FFT and peak
+# ============================================================================
+SEARCH_N = 256
+SEARCH_D = 4
+CAPTURE_SHIFT = 5
+SEED_LATENCY = 704
+SEED_SHIFT = 12
+RING_COUNT = 64
+
+# Ring scale and ring weights as the specification tabulates them, checked
+# against the constellation geometry below
+RING_K = {0: 66, 1: 131, 2: 275, 3: 537, 4: 1115}
+RING_SIGN_TABLE = {
+    0: "-+-",
+    1: "-+-+-",
+    2: "-+-+-0+-0-00-",
+    3: "-+-+-0+-0-++--0+-0-00-",
+    4: "-+-+-0+-0-++--0+-0-0-++0+-0-++--00-0-0-000--00000-000000-",
+}
+
+
+def ring_signs(code):
+    """Sign of the sum of Re(a^4) over the points of each ring, in grid units,
+    ring r holding |a|^2 = 8r + 2."""
+    levels, _, _, corner, _ = CONSTELLATIONS[code]
+    sums = [0] * RING_COUNT
+    axis = range(1 - levels, levels, 2)
+    for level_i in axis:
+        for level_q in axis:
+            if corner is not None and abs(level_i) >= corner and abs(level_q) >= corner:
+                continue
+            a_re, a_im = level_i * level_i - level_q * level_q, 2 * level_i * level_q
+            sums[(level_i ** 2 + level_q ** 2 - 2) // 8] += a_re * a_re - a_im * a_im
+    return [(s > 0) - (s < 0) for s in sums]
+
+
+def ring_scale(code):
+    grid = CONSTELLATIONS[code][1]
+    return math.floor((1 << 32) / (8 * grid * grid) + 0.5)
+
+
+RING_SIGN = {code: ring_signs(code) for code in CONSTELLATIONS}
+for _code, _text in RING_SIGN_TABLE.items():
+    _listed = [{"+": 1, "-": -1, "0": 0}[c] for c in _text]
+    assert RING_SIGN[_code] == _listed + [0] * (RING_COUNT - len(_listed)), _code
+    assert ring_scale(_code) == RING_K[_code], _code
+
+
+def fourth_power(z, code):
+    """Ring-weighted fourth power of the equalizer output."""
+    code = constellation(code)
+    z_i, z_q = z
+    square = (saturate(rshift_round(z_i * z_i - z_q * z_q, 13), 18),
+              saturate(rshift_round(2 * z_i * z_q, 13), 18))
+    fourth = (saturate(rshift_round(square[0] ** 2 - square[1] ** 2, 18), 16),
+              saturate(rshift_round(2 * square[0] * square[1], 18), 16))
+    ring = min((((z_i * z_i + z_q * z_q) >> 12) * RING_K[code] + (1 << 18)) >> 20,
+               RING_COUNT - 1)
+    weight = RING_SIGN[code][ring]
+    return weight * fourth[0], weight * fourth[1]
+
+
+def nearest(value):
+    low = math.floor(value)
+    assert value - low != 0.5, value
+    return low + (1 if value - low > 0.5 else 0)
+
+
+TWIDDLE = [(nearest(16384 * math.cos(2 * math.pi * k / SEARCH_N)),
+            nearest(-16384 * math.sin(2 * math.pi * k / SEARCH_N)))
+           for k in range(SEARCH_N // 2)]
+
+
+def search_fft(entries):
+    """Integer radix-2 decimation-in-frequency FFT of the 256 capture
+    entries, returned in natural bin order."""
+    x = [(e_i << 7, e_q << 7) for e_i, e_q in entries]
+    stages = SEARCH_N.bit_length() - 1
+    for stage in range(stages):
+        span = (SEARCH_N // 2) >> stage
+        for start in range(0, SEARCH_N, 2 * span):
+            for offset in range(span):
+                upper, lower = start + offset, start + offset + span
+                w_re, w_im = TWIDDLE[offset << stage]
+                a, b = x[upper], x[lower]
+                t_i, t_q = a[0] - b[0], a[1] - b[1]
+                x[upper] = ((a[0] + b[0] + 1) >> 1, (a[1] + b[1] + 1) >> 1)
+                x[lower] = (saturate(rshift_round(t_i * w_re - t_q * w_im, 15), 16),
+                            saturate(rshift_round(t_i * w_im + t_q * w_re, 15), 16))
+    bins = [None] * SEARCH_N
+    for index, value in enumerate(x):
+        bins[int(format(index, "08b")[::-1], 2)] = value
+    return bins
+
+
+def search_peak(bins):
+    """Signed bin of the largest power, the smaller signed bin on a tie."""
+    best = None
+    for signed in range(-SEARCH_N // 2, SEARCH_N // 2):
+        value = bins[signed % SEARCH_N]
+        power = value[0] ** 2 + value[1] ** 2
+        assert power < 1 << 31
+        if best is None or power > best[0]:
+            best = (power, signed)
+    return best[1]
+
+
+def search_seed(peak):
+    return to_unsigned(peak << SEED_SHIFT, 24)
+
+
+def search_window(glb):
+    """Ages of the first and last captured symbols and of the seed symbol."""
+    first = glb["search_start"]
+    last = first + SEARCH_N * SEARCH_D - 1
+    return first, last, last + SEED_LATENCY
+
+
 class Engine:
     """Context and state of one channel's equalizer and carrier loop."""
 
@@ -304,6 +426,9 @@ class Engine:
         for depth in range(HIST_DEPTH):
             self.st["hist%d" % depth] = PWR256_ONES
         self.st["tracking"] = int(loop_mode == LOOP_TRK)
+        # A new search starts, and the seed of an earlier one is never applied
+        self.entries = [(0, 0)] * SEARCH_N
+        self.pending_bin = None
 
     def deposit(self, record):
         if record["write_phase"]:
@@ -352,8 +477,12 @@ class Engine:
     def symbol(self, older, newer, cfg, glb):
         st = self.st
         out = {}
-        hold = st["age"] < glb["eq_hold"]
+        first, last, seed_age = search_window(glb)
+        searching = (cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1) and glb["search_en"]
+                     and st["age"] <= seed_age)
+        hold = st["age"] < glb["eq_hold"] or searching
         out["hold"] = int(hold)
+        out["searching"] = int(searching)
 
         # Equalizer
         out["sat_count"] = self._update_taps()
@@ -401,19 +530,60 @@ class Engine:
         out["pi_loop"] = int(pi_loop)
         out["pwr_stat"] = int(pwr_stat)
         detector = eps * 256
-        if pi_loop:
+        if searching:
+            pass
+        elif pi_loop:
             new["integ"] = to_unsigned(st["integ"] + (detector >> ki), 24)
             new["theta"] = to_unsigned(theta + (detector >> kp) + new["integ"], 24)
         else:
-            new["theta"] = to_unsigned(theta + detector, 24)
+            increment = st["integ"] if cfg["loop_mode"] == LOOP_AUTO_GAIN1 else 0
+            new["theta"] = to_unsigned(theta + detector + increment, 24)
 
-        # Lock detector
-        self._lock_detector(new, out, eps, error, trial, flag, pwr_stat, cfg, glb)
+        # Search capture and seed, or the lock detector
+        out["capture_done"] = out["search_bin"] = out["seed_applied"] = 0
+        if searching:
+            if first <= st["age"] <= last:
+                self._capture(new, out, z, code, st["age"] - first)
+            if st["age"] == seed_age:
+                self._apply_seed(new, out)
+            new["age"] = min(new["age"] + 1, 4095)
+            out["window_end"] = out["window_pwr"] = out["window_flags"] = 0
+            out["armed"] = out["lock_now"] = out["declare"] = out["seeded"] = 0
+        else:
+            self._lock_detector(new, out, eps, error, trial, flag, pwr_stat, cfg, glb)
         out["lock"] = new["locked"]
         self.st = new
         for name in STATE_FIELDS:
             out[name] = new[name]
         return out
+
+    def _capture(self, new, out, z, code, offset):
+        """Adds the weighted fourth power to the capture sum, and forms an
+        entry every fourth symbol."""
+        value = fourth_power(z, code)
+        total = [to_signed(new["cap_sum_" + p] + value[k], 18) for k, p in enumerate("iq")]
+        if offset % SEARCH_D < SEARCH_D - 1:
+            new["cap_sum_i"], new["cap_sum_q"] = total
+            return
+        entry = tuple(saturate(rshift_round(v, CAPTURE_SHIFT), 8) for v in total)
+        new["cap_sum_i"] = new["cap_sum_q"] = 0
+        index = offset // SEARCH_D
+        if index % 4 < 3:
+            new["cap_word%d_i" % (index % 4)], new["cap_word%d_q" % (index % 4)] = entry
+        self.entries[index] = entry
+        if index == SEARCH_N - 1:
+            self.pending_bin = search_peak(search_fft(self.entries))
+            out["capture_done"] = 1
+            out["search_bin"] = self.pending_bin
+
+    def _apply_seed(self, new, out):
+        if self.pending_bin is None:
+            new["integ"] = 0
+            return
+        new["integ"] = search_seed(self.pending_bin)
+        new["search_seeded"] = 1
+        new["seed_bin"] = self.pending_bin
+        out["seed_applied"] = 1
 
     @staticmethod
     def _lock_detector(new, out, eps, error, trial, flag, pwr_stat, cfg, glb):
@@ -497,7 +667,7 @@ class Engine:
             if cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1):
                 new["tracking"] = 1
             if cfg["loop_mode"] == LOOP_AUTO_GAIN1:
-                new["integ"] = seed
+                new["integ"] = to_unsigned(new["integ"] + seed, 24)
                 out["seeded"] = 1
         out["armed"] = armed
         out["lock_now"] = int(lock_now and not declare)
@@ -582,6 +752,11 @@ def random_thresholds(rng):
                    plateau_arm=rng.choice((0, 256, rng.randrange(0, 512),
                                            rng.randrange(0, 4096))),
                    plateau_horizon=rng.choice((1, 2, 2, 3, 4, rng.randrange(0, 8))))
+
+    # Searches short enough that several complete in a run
+    glb.update(search_en=int(rng.random() < (0.5 if style == "plateau" else 0.85)),
+               search_start=rng.choice((0, 256, rng.randrange(0, 64), rng.randrange(0, 64),
+                                        rng.randrange(0, 300), rng.randrange(0, 1024))))
     return glb, style
 
 
@@ -698,6 +873,10 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
             length = rng.choice((2500, 5000))
         else:
             length = rng.choice((300, 800, 2500, 5000))
+        # Most searching segments run on past the seed far enough to lock
+        if (glb["search_en"] and cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1)
+                and rng.random() < 0.75):
+            length = max(length, search_window(glb)[2] + rng.choice((300, 800, 1500, 3000)))
         end = min(count, index + length)
         while index < end:
             if rng.random() < 1.0 / 800:
@@ -738,7 +917,8 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
 
 
 GLOBAL_FIELDS = ("lock_var", "unlock_var", "lock_pwr", "unlock_pwr", "plateau_shift",
-                 "sat_limit", "acq_timeout", "eq_hold", "plateau_arm", "plateau_horizon")
+                 "sat_limit", "acq_timeout", "eq_hold", "plateau_arm", "plateau_horizon",
+                 "search_en", "search_start")
 CONFIG_FIELDS = ("qam", "mu_acq", "mu_trk", "leak", "ref_tap", "loop_mode", "loop_kp",
                  "loop_ki", "acq_kp", "acq_ki", "auto_reacq")
 
@@ -757,8 +937,8 @@ RESET_AGC_FAST_SHIFT = 10
 RESET_CONFIG = dict(qam=1, mu_acq=15, mu_trk=16, leak=0, ref_tap=7, loop_mode=LOOP_AUTO,
                     loop_kp=4, loop_ki=10, acq_kp=1, acq_ki=7, auto_reacq=1)
 RESET_THRESHOLDS = dict(lock_var=10240, unlock_var=49152, lock_pwr=81920, unlock_pwr=524288,
-                        plateau_shift=4, sat_limit=64, acq_timeout=32, eq_hold=256,
-                        plateau_arm=4095, plateau_horizon=4)
+                        plateau_shift=4, sat_limit=64, acq_timeout=64, eq_hold=256,
+                        plateau_arm=4095, plateau_horizon=4, search_en=1, search_start=256)
 
 
 def write_front_vectors(rng, count, stim, expect, chain):

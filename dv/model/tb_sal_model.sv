@@ -9,7 +9,7 @@ module tb_sal_model;
 
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned FE_FIELDS = 12;
-  localparam int unsigned ENGINE_SCALARS = 56;
+  localparam int unsigned ENGINE_SCALARS = 70;
   localparam int unsigned ENGINE_FIELDS = ENGINE_SCALARS + 4 * MODEL_TAPS;
 
   localparam string FE_NAMES[FE_FIELDS] = '{
@@ -65,6 +65,10 @@ module tb_sal_model;
       "armed",
       "lock_now",
       "seeded",
+      "searching",
+      "capture_done",
+      "search_bin",
+      "seed_applied",
       "theta",
       "integ",
       "pend_err.i",
@@ -93,10 +97,20 @@ module tb_sal_model;
       "bad_run",
       "trial_run",
       "acq_windows",
-      "eps_mean"
+      "eps_mean",
+      "cap_sum.i",
+      "cap_sum.q",
+      "cap_word[0].i",
+      "cap_word[0].q",
+      "cap_word[1].i",
+      "cap_word[1].q",
+      "cap_word[2].i",
+      "cap_word[2].q",
+      "seeded",
+      "seed_bin"
   };
 
-  localparam string COVER_NAMES[26] = '{
+  localparam string COVER_NAMES[30] = '{
       "declare",
       "locked",
       "saturation",
@@ -122,7 +136,11 @@ module tb_sal_model;
       "deposit",
       "deposit at pick",
       "reserved qam",
-      "fast start"
+      "fast start",
+      "search capture",
+      "search seed",
+      "search off",
+      "gain1 increment lock"
   };
 
   string       vectors;
@@ -312,35 +330,47 @@ module tb_sal_model;
     got[24] = zext(64'(r.armed), 1);
     got[25] = zext(64'(r.lock_now), 1);
     got[26] = zext(64'(r.seeded), 1);
-    got[27] = zext(64'(s.theta), PHASE_W);
-    got[28] = zext(64'(s.integ), PHASE_W);
-    got[29] = sext(64'(s.pend_err.i), ERR_W);
-    got[30] = sext(64'(s.pend_err.q), ERR_W);
-    got[31] = zext(64'(s.pend_flags), 2);
-    got[32] = zext(64'(s.pend_mu), 5);
-    got[33] = zext(64'(s.pend_leak), 4);
-    got[34] = zext(64'(s.locked), 1);
-    got[35] = zext(64'(s.tracking), 1);
-    got[36] = zext(64'(s.win_count), 8);
-    got[37] = sext(64'(s.eps_sum), 22);
-    got[38] = zext(64'(s.eps_sq_sum), 29);
-    got[39] = zext(64'(s.var_sum), 26);
-    got[40] = zext(64'(s.pwr64), 28);
-    got[41] = zext(64'(s.trial_pos64), 28);
-    got[42] = zext(64'(s.trial_neg64), 28);
-    got[43] = zext(64'(s.pwr256), PWR256_W);
-    got[44] = zext(64'(s.pwr_hist[0]), PWR256_W);
-    got[45] = zext(64'(s.pwr_hist[1]), PWR256_W);
-    got[46] = zext(64'(s.pwr_hist[2]), PWR256_W);
-    got[47] = zext(64'(s.pwr_hist[3]), PWR256_W);
-    got[48] = zext(64'(s.age), AGE_W);
-    got[49] = zext(64'(s.sat_sum), 16);
-    got[50] = zext(64'(s.flag_sum), 10);
-    got[51] = zext(64'(s.lock_run), 2);
-    got[52] = zext(64'(s.bad_run), 2);
-    got[53] = zext(64'(s.trial_run), 2);
-    got[54] = zext(64'(s.acq_windows), 8);
-    got[55] = sext(64'(s.eps_mean), EPS_MEAN_W);
+    got[27] = zext(64'(r.searching), 1);
+    got[28] = zext(64'(r.capture_done), 1);
+    got[29] = sext(64'(r.search_bin), SEARCH_N_W);
+    got[30] = zext(64'(r.seed_applied), 1);
+    got[31] = zext(64'(s.theta), PHASE_W);
+    got[32] = zext(64'(s.integ), PHASE_W);
+    got[33] = sext(64'(s.pend_err.i), ERR_W);
+    got[34] = sext(64'(s.pend_err.q), ERR_W);
+    got[35] = zext(64'(s.pend_flags), 2);
+    got[36] = zext(64'(s.pend_mu), 5);
+    got[37] = zext(64'(s.pend_leak), 4);
+    got[38] = zext(64'(s.locked), 1);
+    got[39] = zext(64'(s.tracking), 1);
+    got[40] = zext(64'(s.win_count), 8);
+    got[41] = sext(64'(s.eps_sum), 22);
+    got[42] = zext(64'(s.eps_sq_sum), 29);
+    got[43] = zext(64'(s.var_sum), 26);
+    got[44] = zext(64'(s.pwr64), 28);
+    got[45] = zext(64'(s.trial_pos64), 28);
+    got[46] = zext(64'(s.trial_neg64), 28);
+    got[47] = zext(64'(s.pwr256), PWR256_W);
+    got[48] = zext(64'(s.pwr_hist[0]), PWR256_W);
+    got[49] = zext(64'(s.pwr_hist[1]), PWR256_W);
+    got[50] = zext(64'(s.pwr_hist[2]), PWR256_W);
+    got[51] = zext(64'(s.pwr_hist[3]), PWR256_W);
+    got[52] = zext(64'(s.age), AGE_W);
+    got[53] = zext(64'(s.sat_sum), 16);
+    got[54] = zext(64'(s.flag_sum), 10);
+    got[55] = zext(64'(s.lock_run), 2);
+    got[56] = zext(64'(s.bad_run), 2);
+    got[57] = zext(64'(s.trial_run), 2);
+    got[58] = zext(64'(s.acq_windows), 8);
+    got[59] = sext(64'(s.eps_mean), EPS_MEAN_W);
+    got[60] = sext(64'(s.cap_sum.i), CAPTURE_SUM_W);
+    got[61] = sext(64'(s.cap_sum.q), CAPTURE_SUM_W);
+    for (int j = 0; j < CAPTURE_PER_WORD - 1; j++) begin
+      got[62+2*j] = sext(64'(s.cap_word[j].i), CAPTURE_W);
+      got[63+2*j] = sext(64'(s.cap_word[j].q), CAPTURE_W);
+    end
+    got[68] = zext(64'(s.seeded), 1);
+    got[69] = sext(64'(s.seed_bin), SEARCH_N_W);
     for (int j = 0; j < MODEL_TAPS; j++) begin
       got[ENGINE_SCALARS+2*j] = engine.tap_i[j];
       got[ENGINE_SCALARS+2*j+1] = engine.tap_q[j];
@@ -374,27 +404,28 @@ module tb_sal_model;
   endfunction
 
   task automatic check_engine(output int unsigned symbols, ref int unsigned seen[string]);
-    int              stim;
-    int              golden;
-    string           kind;
-    int              values       [           96];
-    longint          got          [ENGINE_FIELDS];
-    longint          want;
-    chan_static_t    stat;
-    global_cfg_t     glb;
-    chan_cfg_t       cfg;
-    t2_t             older;
-    t2_t             newer;
-    sal_chan_model   channel;
-    sal_eng_result_t result;
-    sal_deposit_t    deposit;
-    tap_t            readback     [   MODEL_TAPS];
-    bit              changing;
-    bit              was_locked;
-    bit              was_tracking;
-    bit              window_end64;
-    longint          lag;
-    longint          var_shift;
+    int                            stim;
+    int                            golden;
+    string                         kind;
+    int                            values       [           96];
+    longint                        got          [ENGINE_FIELDS];
+    longint                        want;
+    chan_static_t                  stat;
+    global_cfg_t                   glb;
+    chan_cfg_t                     cfg;
+    t2_t                           older;
+    t2_t                           newer;
+    sal_chan_model                 channel;
+    sal_eng_result_t               result;
+    sal_deposit_t                  deposit;
+    tap_t                          readback     [   MODEL_TAPS];
+    bit                            changing;
+    bit                            was_locked;
+    bit                            was_tracking;
+    bit                            window_end64;
+    longint                        lag;
+    longint                        var_shift;
+    logic            [PHASE_W-1:0] increment;
 
     stim = open_file("eng_in.txt", "r");
     golden = open_file("eng_exp.txt", "r");
@@ -408,7 +439,7 @@ module tb_sal_model;
     ) == 1) begin
       case (kind)
         "G": begin
-          read_values(stim, kind, 10, values);
+          read_values(stim, kind, 12, values);
           glb.lock_var = 24'(values[0]);
           glb.unlock_var = 26'(values[1]);
           glb.lock_pwr = 28'(values[2]);
@@ -419,6 +450,8 @@ module tb_sal_model;
           glb.eq_hold = AID_COUNT_W'(values[7]);
           glb.plateau_arm = AID_COUNT_W'(values[8]);
           glb.plateau_horizon = 3'(values[9]);
+          glb.search_en = values[10] != 0;
+          glb.search_start = SEARCH_START_W'(values[11]);
           channel.set_global(glb);
         end
         "C": begin
@@ -490,11 +523,28 @@ module tb_sal_model;
                   ));
             end
           end
-          // Gain-one form against the running sum of detector outputs
-          if (!result.pi_loop && result.theta_after
-              != PHASE_W'(result.theta_before + PHASE_W'(longint'(result.eps) * 256))) begin
+          // Gain-one form against the running sum of detector outputs and
+          // the fixed increment, and the frozen loop of a search
+          increment = channel.cfg.loop_mode == LOOP_AUTO_GAIN1 ? result.integ_before : '0;
+          if (result.searching && result.theta_after != result.theta_before) begin
+            note_error($sformatf("engine symbol %0d theta moves during the search", symbols));
+          end
+          if (!result.searching && !result.pi_loop && result.theta_after
+              != PHASE_W'(result.theta_before + PHASE_W'(longint'(result.eps) * 256) + increment))
+              begin
             note_error($sformatf("engine symbol %0d theta is not the running sum of eps", symbols));
           end
+          if (result.searching && !result.seed_applied
+              && result.state.integ != result.integ_before) begin
+            note_error($sformatf("engine symbol %0d integ moves during the search", symbols));
+          end
+          if (result.capture_done) seen["search capture"]++;
+          if (result.seed_applied) seen["search seed"]++;
+          if (!glb.search_en && (channel.cfg.loop_mode == LOOP_AUTO
+              || channel.cfg.loop_mode == LOOP_AUTO_GAIN1)) begin
+            seen["search off"]++;
+          end
+          if (result.seeded && result.integ_before != '0) seen["gain1 increment lock"]++;
           if (result.declare) seen["declare"]++;
           if (result.symbol.lock) seen["locked"]++;
           if (result.sat_count != 0) seen["saturation"]++;

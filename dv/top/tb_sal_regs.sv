@@ -587,6 +587,8 @@ module tb_sal_regs;
     glb.eq_hold = EQ_HOLD_RESET[AID_COUNT_W-1:0];
     glb.plateau_arm = PLATEAU_RESET[AID_COUNT_W-1:0];
     glb.plateau_horizon = PLATEAU_RESET[18:16];
+    glb.search_en = 1'(RESET_SEARCH_EN);
+    glb.search_start = SEARCH_START_W'(RESET_SEARCH_START);
     return glb;
   endfunction
 
