@@ -192,7 +192,8 @@ sal_scheduler_ARGS  := +seed=1
 TESTS += sal_freq_search
 sal_freq_search_TOP   := tb_sal_freq_search
 sal_freq_search_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
-  rtl/sal_freq_search.sv dv/model/sal_model_pkg.sv dv/unit/search/tb_sal_freq_search.sv
+  rtl/sal_twiddle_rom.sv rtl/sal_freq_search.sv dv/model/sal_model_pkg.sv \
+  dv/unit/search/tb_sal_freq_search.sv
 sal_freq_search_FLAGS := +incdir+dv/model +incdir+dv/unit/common
 sal_freq_search_ARGS  := +seed=1
 

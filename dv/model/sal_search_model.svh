@@ -117,7 +117,8 @@ class sal_search_model;
   // ==========================================================================
   // Capture
   // ==========================================================================
-  // One symbol added to the capture sum, 18 bits per component
+  // One of the first three symbols of an entry added to the capture sum,
+  // whose 18 bits hold three weighted values
   static function capture_sum_t accumulate(input capture_sum_t sum, input search_fourth_t v);
     capture_sum_t total;
     total.i =
@@ -131,6 +132,19 @@ class sal_search_model;
     capture_entry_t e;
     e.i = ENTRY_BITS'(sat(round_sh(sext(64'(sum.i), SUM_BITS), CAPTURE_ROUND), ENTRY_BITS));
     e.q = ENTRY_BITS'(sat(round_sh(sext(64'(sum.q), SUM_BITS), CAPTURE_ROUND), ENTRY_BITS));
+    return e;
+  endfunction
+
+  // The fourth symbol's sum can reach 2^17, so it is rounded at full
+  // precision rather than wrapped into the 18-bit capture sum.
+  static function capture_entry_t last_entry(input capture_sum_t sum, input search_fourth_t v);
+    longint         total_i;
+    longint         total_q;
+    capture_entry_t e;
+    total_i = sext(64'(sum.i), SUM_BITS) + sext(64'(v.i), FOURTH_W + 1);
+    total_q = sext(64'(sum.q), SUM_BITS) + sext(64'(v.q), FOURTH_W + 1);
+    e.i = ENTRY_BITS'(sat(round_sh(total_i, CAPTURE_ROUND), ENTRY_BITS));
+    e.q = ENTRY_BITS'(sat(round_sh(total_q, CAPTURE_ROUND), ENTRY_BITS));
     return e;
   endfunction
 
