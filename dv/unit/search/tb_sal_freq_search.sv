@@ -861,8 +861,9 @@ module tb_sal_freq_search;
       whole[victim] = 1'b1;
     end
 
-    // In service: the new capture's words follow the advance at once, so
-    // the stale read can meet them.
+    // In service: the new capture's words follow the advance after one
+    // turnaround, so a capture read that went on after the advance would
+    // meet them in the RAM.
     for (int unsigned k = 0; k < SERVICE_CASES; k++) begin
       drain();
       victim = chan_t'(k);
