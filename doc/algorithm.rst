@@ -376,8 +376,8 @@ component. The gated error ``g`` keeps ``e`` in components whose flag is set and
 is zero elsewhere.
 
 During the equalizer hold both flags are forced clear: when the symbol's
-``age`` (5.1) is below ``EQ_HOLD``, or the symbol is searching (4.7),
-``f.i = f.q = 0`` and ``g = 0`` whatever the signs. A forced-clear flag is an ordinary clear flag everywhere else, so the
+``age`` (5.1) is below ``EQ_HOLD``, ``f.i = f.q = 0`` and ``g = 0`` whatever the
+signs. A forced-clear flag is an ordinary clear flag everywhere else, so the
 next slot applies neither the LMS term nor the leakage and the update-rate
 count does not include it. The hold keeps the centre spike while the carrier
 loop pulls in, and ``EQ_HOLD = 0`` disables it.
@@ -427,8 +427,7 @@ at the start of the symbol::
 
 ``inc`` is ``integ`` in ``AUTO_GAIN1`` and zero in ``ACQ``, so ``ACQ`` is the
 documents' loop exactly and ``AUTO_GAIN1`` adds the search's seed as a fixed
-per-symbol increment (4.7.5). A searching symbol takes neither form, because
-its loop is frozen (4.7.5).
+per-symbol increment (4.7.5).
 
 .. list-table:: Loop form and gains by mode
    :header-rows: 1
@@ -469,12 +468,14 @@ outputs, which is the documents' recursion for the rotated boundary. Symbol
 --------------------
 
 The decision-directed loop pulls the frequency in only once the eye is open.
-A channel in ``AUTO`` or ``AUTO_GAIN1`` therefore first estimates its carrier
-offset from the fourth power of its equalizer output, with the loop frozen,
-and starts its loop from that estimate. ``ACQ`` and ``TRK`` never search.
-The search runs after every initialization (6) when ``SEARCH_EN`` is set, and
-its timing is fixed by the symbol ``age`` of 5.1 alone, so the seed and the
-symbol that applies it depend only on the channel's own samples.
+A channel in ``AUTO`` or ``AUTO_GAIN1`` therefore estimates its carrier offset
+from the fourth power of its equalizer output over the first 1,024 symbols
+after the start age, while its loop and equalizer acquire as usual, and a
+channel that has not locked by the seed symbol restarts its loop from that
+estimate. ``ACQ`` and ``TRK`` never search. The search runs after every
+initialization (6) when ``SEARCH_EN`` is set, and its timing is fixed by the
+symbol ``age`` of 5.1 alone, so the seed and the symbol that applies it
+depend only on the channel's own samples.
 
 .. list-table:: Search constants
    :header-rows: 1
@@ -509,7 +510,7 @@ symbol that applies it depend only on the channel's own samples.
 
 A symbol is *searching* when its mode is ``AUTO`` or ``AUTO_GAIN1``,
 ``SEARCH_EN`` is set and its ``age`` at the start of the symbol is at most
-``A_SEED``. ``SEARCH_START`` is 10 bits wide, so ``A_SEED`` is at most 2,750
+``A_SEED``. Only searching symbols capture and apply a seed. ``SEARCH_START`` is 10 bits wide, so ``A_SEED`` is at most 2,750
 and the 12-bit ``age`` never saturates before it. Both registers are static
 (writable only while every channel is disabled), so a search never sees them
 change.
@@ -528,7 +529,8 @@ Every symbol forms the ring-weighted fourth power of its equalizer output
     f.i = sat16(round(s.i * s.i - s.q * s.q, 18))
     f.q = sat16(round(2 * s.i * s.q, 18))
     r   = min(((m >> 12) * RING_K[qam] + 2^18) >> 20, 63)
-    v   = RING_SIGN[qam][r] * f                    (per component)
+    w   = SEARCH_RING ? RING_SIGN[qam][r] : 1
+    v   = w * f                                    (per component)
 
 ``r`` is the index of the nearest ring of the grid, ``|a|^2 = 8r + 2`` grid
 units squared, because ``RING_K = round(2^32 / (8 G^2))``. The weight of a
@@ -537,6 +539,16 @@ it, and 0 for a ring with no point or a zero sum. Weighting each ring by that
 sign makes every ring add to the tone at four times the offset, where the
 plain fourth power lets the rings of a cross or a large square cancel (for
 32-QAM the weighted mean is 0.63 of ``E|a|^4`` against 0.19 unweighted).
+
+The weights help only where the eye is already open. Before the equalizer
+converges, the echoes of the documents' channel move symbols across ring
+boundaries and the ring signs become random. On the floating-point model the
+line at the true bin then stood a median of 0.7 dB above the spectrum's
+median with the ring weights and 9.4 dB with the plain fourth power, on ideal
+on-time samples of the 48 acquisition runs. ``SEARCH_RING`` therefore resets
+to the plain fourth power, and a channel whose eye is open at the start age
+(little echo) can be given the ring weights, which raised the line's
+coherence on 32-QAM without echoes from 0.11 to 0.48.
 
 .. list-table:: Ring constants, ``RING_SIGN`` from ring 0 upwards (``+`` is +1, ``-`` is -1, ``0`` is 0; rings not listed are 0)
    :header-rows: 1
@@ -633,32 +645,37 @@ the offset and an entry spans ``D`` symbols, so the bin spacing is
 is plus and minus ``1 / (8 D)`` (11.25 degrees per symbol) against the
 ``pi/18`` capture bound.
 
-4.7.5 Frozen Loop and Seed
-..........................
+4.7.5 Seed
+..........
 
-A searching symbol is processed as any other symbol for its output, decision,
-flags and tap update, with these exceptions:
+Every symbol of a searching channel runs the loop, the equalizer and the lock
+detector as any other symbol. The symbol with ``age = A_SEED`` reads the
+seed-table entry of its channel (4.7.6). When the entry is present and
+belongs to the channel's current search epoch, the symbol writes
+``seed_bin' = b``, and when ``locked`` is also clear at the start of the
+symbol it writes ``integ' = seed`` and ``seeded' = 1``. The seed replaces the
+integrator value that the phase loop of 4.6 produced for this symbol, before
+the lock detector of 5.1 runs, so an ``AUTO_GAIN1`` lock on the same symbol
+adds its window mean to the seed. ``theta`` keeps the value the loop produced.
+A locked channel keeps its loop, and an entry that is absent or stale, which a
+correct design never reads, changes nothing.
 
-* The phase loop of 4.6 is frozen: ``theta' = theta`` and ``integ' = integ``.
-* The equalizer hold of 4.4 applies, whatever ``EQ_HOLD``.
-* The lock detector of 5.1 is not run: every field it updates keeps its
-  value except ``age``, which counts as usual, and the symbol ends no window
-  and makes no declaration. ``locked`` therefore stays clear and the symbol
-  leaves unlocked.
+After the seed ``AUTO`` runs its PI loop on the acquisition gains from the
+seeded integrator. ``AUTO_GAIN1`` runs the gain-one loop with ``integ`` as a
+fixed increment, ``theta' = wrap24(theta + E + integ)``, and at lock adds the
+mean detector output of the last lock window to ``integ`` (5.1). Before a
+seed or a lock ``integ`` is zero in ``AUTO_GAIN1``, so the loop is the
+documents' loop until then.
 
-The symbol with ``age = A_SEED`` reads the seed-table entry of its channel
-(4.7.6). When the entry is present and belongs to the channel's current
-search epoch, the symbol writes ``integ' = seed``, ``seeded' = 1`` and
-``seed_bin' = b``. Otherwise, which a correct design never does, it writes
-``integ' = 0`` and leaves ``seeded`` clear. ``theta`` keeps its value.
-
-From the next symbol the loop runs in the form of 4.6. ``AUTO`` runs its PI
-loop on the acquisition gains from the seeded integrator. ``AUTO_GAIN1`` runs
-the gain-one loop with ``integ`` as a fixed increment,
-``theta' = wrap24(theta + E + integ)``, and at lock adds the mean detector
-output of the last lock window to ``integ`` (5.1). The lock detector's windows
-start at the symbol after ``A_SEED``, so ``acq_windows``, the plateau arming
-and the acquisition timeout count from there.
+The plan froze the loop and held the taps at the centre spike from the
+initialization to the seed. On the floating-point model that locked 32 of
+the 48 runs of the acquisition set and its two extra seed sets within 6,500
+symbols, against 43 of 48 with the search off, because the held taps leave
+the echoes in the capture and every channel waited about 2,000 symbols for
+its seed. With the loop and the equalizer running and the seed applied only
+to a channel that has not locked, the same runs locked 44 of 48 with the
+plain fourth power (median 3,487), and a channel that locks on its own, as
+every 16-QAM run did, is never delayed.
 
 4.7.6 Search Epoch and Seed Table
 .................................
@@ -825,8 +842,7 @@ in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
 ``pwr_hist[0]`` is the newest completed window. When the integrator is seeded
 at lock, the sum replaces the integrator value that the phase loop of 4.6
 produced for this symbol (in gain-one form, the value at the start of the
-symbol), and ``theta`` keeps the value the loop produced. A searching symbol
-(4.7) skips every step above except the ``age`` count. A declaration
+symbol), and ``theta`` keeps the value the loop produced. A declaration
 wins over a lock on the same symbol. ``qt`` of the symbol that ends a window
 uses ``eps_mean`` as it was at the start of the symbol, so the new value first
 applies to the next window.
@@ -952,6 +968,9 @@ the symbol that follows it. Other channels are not affected.
    * - ``SEARCH_EN``
      - 1
      - 1
+   * - ``SEARCH_RING``
+     - 1
+     - 0
    * - ``SEARCH_START``, symbols
      - 10
      - 256

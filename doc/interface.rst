@@ -350,7 +350,7 @@ value, cleared by any write).
      - ``SEARCH``
      - RW, static
      - 0x01000001
-     - 0 ``SEARCH_EN``, 25:16 ``SEARCH_START``
+     - 0 ``SEARCH_EN``, 1 ``SEARCH_RING``, 25:16 ``SEARCH_START``
 
 Global registers marked static can be written only while every channel is
 disabled. A write while any channel is enabled is refused with ``pslverr`` and
@@ -463,8 +463,9 @@ the last pick that applied a commit or an initialization, which is that
 symbol's index counted from zero). Both are 32 bits wide and wrap.
 
 The result of a channel's frequency search (4.6) is read at ``0x580 + 4 * c``
-(``SEED``, RO). Bits 7:0 hold the peak bin as a signed index and bit 8 is set
-once the seed has been applied. The register is cleared by a per-channel reset
+(``SEED``, RO). Bits 7:0 hold the peak bin as a signed index, written at the
+seed symbol, and bit 8 is set when the seed was applied, which it is only to a
+channel that had not locked by then. The register is cleared by a per-channel reset
 and by the first symbol of every initialization, and reads zero until the seed
 symbol of the new search retires. The measured carrier offset is ``bin / 4096``
 cycles per symbol, which is ``bin * rate / 4096`` in the units of ``rate``.
@@ -588,11 +589,14 @@ a clearing write.
 
 A channel in ``AUTO`` or ``AUTO_GAIN1`` searches for its carrier offset after
 every initialization when ``SEARCH_EN`` is set (the algorithm specification,
-section 4.7). Its symbols leave unlocked until the seed is applied, and its loop runs from
-the 1,985th symbol after the initialization at the reset value of
-``SEARCH_START``.
-``SEED`` then shows the peak bin, from which software can read the measured
-offset as ``bin * rate / 4096``. An initialization of any kind advances the
+section 4.7). The search captures symbols 256 to 1,279 after the
+initialization at the reset value of ``SEARCH_START`` while the channel
+acquires as usual, and at symbol 1,983 a channel that has not locked restarts
+its loop from the estimate. ``SEED`` then shows the peak bin, from which
+software can read the measured offset as ``bin * rate / 4096``, and whether
+it was applied. ``SEARCH_RING`` selects the ring-weighted fourth power for
+channels whose eye is open before the equalizer converges.
+An initialization of any kind advances the
 channel's search epoch, which settles every case where it meets a search, as
 the table below gives.
 
@@ -608,8 +612,9 @@ the table below gives.
      - the request is dropped when it reaches the head of the queue, the
        new capture queues its own request
    * - while the request is in service
-     - the engine finishes and discards the result, the seed table keeps
-       its entry, which belongs to an older epoch and is never applied
+     - the engine gives the request up or discards its result, and the seed
+       table keeps its entry, which belongs to an older epoch and is never
+       applied
    * - after the seed was written, before the seed symbol
      - the entry belongs to an older epoch and is never applied
 
