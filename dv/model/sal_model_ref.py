@@ -864,6 +864,11 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
     while index < count:
         glb, style = random_thresholds(rng)
         cfg = random_config(rng, code)
+        searching = glb["search_en"] and cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1)
+        if searching and style != "lock" and rng.random() < 0.4:
+            # Lock soon after the seed, so that AUTO_GAIN1 locks on its increment
+            glb.update(lock_var=rng.randrange(1 << 16, 1 << 24),
+                       lock_pwr=rng.randrange(1 << 20, 1 << 28))
         write_line(stim, "G", [glb[k] for k in GLOBAL_FIELDS])
         write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
         write_line(stim, "I", [INIT_FULL])
@@ -874,9 +879,8 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
         else:
             length = rng.choice((300, 800, 2500, 5000))
         # Most searching segments run on past the seed far enough to lock
-        if (glb["search_en"] and cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1)
-                and rng.random() < 0.75):
-            length = max(length, search_window(glb)[2] + rng.choice((300, 800, 1500, 3000)))
+        if searching and rng.random() < 0.6:
+            length = max(length, search_window(glb)[2] + rng.choice((300, 800, 1500)))
         end = min(count, index + length)
         while index < end:
             if rng.random() < 1.0 / 800:

@@ -544,7 +544,9 @@ module tb_sal_model;
               || channel.cfg.loop_mode == LOOP_AUTO_GAIN1)) begin
             seen["search off"]++;
           end
-          if (result.seeded && result.integ_before != '0) seen["gain1 increment lock"]++;
+          if (result.seeded && result.state.seeded && result.integ_before != '0) begin
+            seen["gain1 increment lock"]++;
+          end
           if (result.declare) seen["declare"]++;
           if (result.symbol.lock) seen["locked"]++;
           if (result.sat_count != 0) seen["saturation"]++;
