@@ -71,6 +71,7 @@ module sal_control_regs
   localparam int unsigned PLATEAU_ARM = 0;
   localparam int unsigned PLATEAU_HORIZON = 16;
   localparam int unsigned SEARCH_EN = 0;
+  localparam int unsigned SEARCH_RING = 1;
   localparam int unsigned SEARCH_START = 16;
 
   // Channel words, read order
@@ -132,6 +133,7 @@ module sal_control_regs
       plateau_arm: AID_COUNT_W'(4095),
       plateau_horizon: 3'd4,
       search_en: 1'b1,
+      search_ring: 1'b0,
       search_start: SEARCH_START_W'(256)
   };
 
@@ -367,6 +369,7 @@ module sal_control_regs
       end
       if (global_write[GLOBAL_SEARCH]) begin
         global_q.search_en    <= write_data[SEARCH_EN];
+        global_q.search_ring  <= write_data[SEARCH_RING];
         global_q.search_start <= write_data[SEARCH_START+:SEARCH_START_W];
       end
     end
@@ -470,6 +473,7 @@ module sal_control_regs
     global_words[GLOBAL_PLATEAU][PLATEAU_HORIZON+:$bits(global_q.plateau_horizon)] =
         global_q.plateau_horizon;
     global_words[GLOBAL_SEARCH][SEARCH_EN] = global_q.search_en;
+    global_words[GLOBAL_SEARCH][SEARCH_RING] = global_q.search_ring;
     global_words[GLOBAL_SEARCH][SEARCH_START+:SEARCH_START_W] = global_q.search_start;
   end
 

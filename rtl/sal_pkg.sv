@@ -303,6 +303,7 @@ package sal_pkg;
     logic [AID_COUNT_W-1:0]    plateau_arm;
     logic [2:0]                plateau_horizon;
     logic                      search_en;
+    logic                      search_ring;
     logic [SEARCH_START_W-1:0] search_start;
   } global_cfg_t;
 

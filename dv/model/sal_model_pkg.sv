@@ -85,6 +85,7 @@ package sal_model_pkg;
     glb.plateau_arm = AID_COUNT_W'(RESET_PLATEAU_ARM);
     glb.plateau_horizon = 3'(RESET_PLATEAU_HORIZON);
     glb.search_en = 1'(RESET_SEARCH_EN);
+    glb.search_ring = 1'b0;
     glb.search_start = SEARCH_START_W'(RESET_SEARCH_START);
     return glb;
   endfunction

@@ -122,7 +122,7 @@ module tb_sal_regs;
   localparam logic [31:0] AGC_FAST_MASK = 32'h001F_0FFF;
   localparam logic [31:0] EQ_HOLD_MASK = 32'h0000_0FFF;
   localparam logic [31:0] PLATEAU_MASK = 32'h0007_0FFF;
-  localparam logic [31:0] SEARCH_MASK = 32'h03FF_0001;
+  localparam logic [31:0] SEARCH_MASK = 32'h03FF_0003;
   localparam logic [31:0] SEED_MASK = 32'h0000_01FF;
   localparam logic [31:0] COUNTER_MAX = 32'd65535;
 
@@ -602,6 +602,7 @@ module tb_sal_regs;
     glb.plateau_arm = PLATEAU_RESET[AID_COUNT_W-1:0];
     glb.plateau_horizon = PLATEAU_RESET[18:16];
     glb.search_en = SEARCH_RESET[0];
+    glb.search_ring = SEARCH_RESET[1];
     glb.search_start = SEARCH_RESET[16+:SEARCH_START_W];
     return glb;
   endfunction
