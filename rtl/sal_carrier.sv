@@ -123,7 +123,6 @@ module sal_carrier
     logic                   plateau_armed;
     logic [3:0]             loop_kp;
     logic [4:0]             loop_ki;
-    logic                   searching;
     logic                   seed_symbol;
     logic                   capturing;
     logic [SEARCH_D_W-1:0]  capture_symbol;
@@ -193,7 +192,8 @@ module sal_carrier
       && ({window_gap[ACQ_W-1:0], WINDOW_SHIFT'(0)} >= ARM_COMPARE_W'(arm_symbols));
 
   // Frequency search: the symbol searches up to the seed symbol and captures
-  // from SEARCH_START for SEARCH_SYMBOLS symbols
+  // from SEARCH_START for SEARCH_SYMBOLS symbols, while the loop, the
+  // equalizer and the lock detector run as for any symbol
   logic             search_mode;
   logic [AGE_W-1:0] seed_age;
   logic [  AGE_W:0] capture_offset;
@@ -207,8 +207,7 @@ module sal_carrier
   assign slot_capturing = slot_searching && !capture_offset[AGE_W]
                           && capture_offset[AGE_W-1:0] <= CAPTURE_LAST;
 
-  // A searching symbol holds the equalizer whatever EQ_HOLD
-  assign slot_hold = slot.state.age < cfg.glb.eq_hold || slot_searching;
+  assign slot_hold = slot.state.age < cfg.glb.eq_hold;
 
   // ==========================================================================
   // Slot headers and stage valids
@@ -233,7 +232,6 @@ module sal_carrier
     header_in.plateau_armed    = slot_plateau_armed;
     header_in.loop_kp          = acquisition_gains ? slot.ctl.cfg.acq_kp : slot.ctl.cfg.loop_kp;
     header_in.loop_ki          = acquisition_gains ? slot.ctl.cfg.acq_ki : slot.ctl.cfg.loop_ki;
-    header_in.searching        = slot_searching;
     header_in.seed_symbol      = slot_searching && slot.state.age == seed_age;
     header_in.capturing        = slot_capturing;
     header_in.capture_symbol   = capture_offset[SEARCH_D_W-1:0];
@@ -459,6 +457,7 @@ module sal_carrier
   ) u_search_capture (
       .clk          (clk),
       .rst_n        (rst_n),
+      .ring_weights (cfg.glb.search_ring),
       .z            (filter_rsp.y),
       .qam          (slice_qam),
       .valid        (stage_valid[UPDATE_STAGE]),
@@ -501,7 +500,6 @@ module sal_carrier
       .loop_mode      (update_header.loop_mode),
       .pi_mode        (update_header.pi_mode),
       .increment      (update_header.increment),
-      .searching      (update_header.searching),
       .seed_symbol    (update_header.seed_symbol),
       .power_statistic(update_header.power_statistic),
       .plateau_armed  (update_header.plateau_armed),
@@ -687,51 +685,51 @@ module sal_carrier
   // the window's eps sum times four.
   localparam int unsigned EPS_SUM_W = $bits(slot.state.eps_sum);
   localparam int unsigned LOCK_SEED_SHIFT = 2;
+  localparam int unsigned DETECTOR_SHIFT = PHASE_W - ANGLE_W;
 
+  // The checks read only some fields of the starting state
+  // verilator lint_off UNUSEDSIGNAL
   chan_state_t               check_start;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed [ANGLE_W-1:0] eps_1_q;
   logic signed [ANGLE_W-1:0] eps_2_q;
+  logic                      check_seed_current_q;
+  bin_t                      check_seed_bin_q;
+  logic signed [PHASE_W-1:0] detector_phase;
   logic signed [PHASE_W-1:0] integral_step;
   logic        [PHASE_W-1:0] integ_expected;
+  logic        [PHASE_W-1:0] theta_expected;
+  logic        [PHASE_W-1:0] search_seed_expected;
   logic        [PHASE_W-1:0] lock_seed_expected;
   logic                      check_held;
-  logic                      check_searching;
+  logic                      check_seed_taken;
+  logic                      check_seed_applied;
   logic                      check_tracking_set;
   logic        [  AGE_W-1:0] age_expected;
 
   always_ff @(posedge clk) begin
-    eps_1_q <= eps;
-    eps_2_q <= eps_1_q;
+    eps_1_q              <= eps;
+    eps_2_q              <= eps_1_q;
+    check_seed_current_q <= seed_current_q;
+    check_seed_bin_q     <= seed_bin_q;
   end
 
-  // Statistics of the lock detector: every field but the loop, the pending
-  // update, the age and the search fields
-  function automatic chan_state_t statistics(input chan_state_t state);
-    chan_state_t value;
-    value            = state;
-    value.theta      = '0;
-    value.integ      = '0;
-    value.pend_err   = '0;
-    value.pend_flags = '0;
-    value.pend_mu    = '0;
-    value.pend_leak  = '0;
-    value.age        = '0;
-    value.cap_sum    = '0;
-    value.cap_word   = '0;
-    value.seeded     = '0;
-    value.seed_bin   = '0;
-    return value;
-  endfunction
-
   assign check_start = retire_header.state;
-  assign check_searching = retire_header.searching;
-  assign integral_step = (PHASE_W'(eps_2_q) <<< (PHASE_W - ANGLE_W)) >>> retire_header.loop_ki;
+  assign detector_phase = PHASE_W'(eps_2_q) <<< DETECTOR_SHIFT;
+  assign integral_step = detector_phase >>> retire_header.loop_ki;
   assign integ_expected = check_start.integ + integral_step;
+  assign theta_expected = retire_header.pi_mode
+      ? check_start.theta + PHASE_W'(detector_phase >>> retire_header.loop_kp) + integ_expected
+      : check_start.theta + detector_phase + (retire_header.increment ? check_start.integ : '0);
+  assign search_seed_expected = PHASE_W'(check_seed_bin_q) <<< SEED_SHIFT;
   assign lock_seed_expected = PHASE_W'(EPS_SUM_W'(check_start.eps_sum + eps_2_q)) <<< LOCK_SEED_SHIFT;
-  assign check_held = check_start.age < cfg.glb.eq_hold || check_searching;
+  assign check_held = check_start.age < cfg.glb.eq_hold;
+  assign check_seed_taken = retire_header.seed_symbol && check_seed_current_q;
+  assign check_seed_applied = check_seed_taken && !check_start.locked;
   assign check_tracking_set = next_state.tracking && !check_start.tracking;
   assign age_expected = (&check_start.age) ? check_start.age : check_start.age + 1'b1;
 
+  // Only EQ_HOLD holds the equalizer, searching or not
   hold_clears_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] && check_held
@@ -754,51 +752,63 @@ module sal_carrier
                    && (retire_header.loop_mode == LOOP_AUTO
                        || retire_header.loop_mode == LOOP_AUTO_GAIN1));
 
+  // The loop runs on every symbol, searching or not, and the seed leaves
+  // its phase alone
+  loop_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] |-> next_state.theta == theta_expected);
+
   automatic_lock_keeps_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] && retire_header.loop_mode == LOOP_AUTO
-                   && !check_searching
+                   && !check_seed_applied
                    |-> next_state.integ == integ_expected);
 
   gain_one_keeps_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && !retire_header.pi_mode && !check_searching
+                   stage_valid[RETIRE_STAGE] && !retire_header.pi_mode && !check_seed_applied
                    && !check_tracking_set
                    |-> next_state.integ == check_start.integ);
 
+  // A seed and a gain-one lock on one symbol add the window mean to the seed
   gain_one_lock_adds_window_mean :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && !retire_header.pi_mode && !check_searching
-                   && check_tracking_set
-                   |-> next_state.integ == check_start.integ + lock_seed_expected);
+                   stage_valid[RETIRE_STAGE] && !retire_header.pi_mode && check_tracking_set
+                   |-> next_state.integ == (check_seed_applied ? search_seed_expected
+                                                               : check_start.integ)
+                                           + lock_seed_expected);
 
-  searching_freezes_loop :
+  seed_replaces_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && check_searching
-                   |-> next_state.theta == check_start.theta
-                   && (retire_header.seed_symbol || next_state.integ == check_start.integ));
+                   stage_valid[RETIRE_STAGE] && check_seed_applied
+                   && !(!retire_header.pi_mode && check_tracking_set)
+                   |-> next_state.integ == search_seed_expected);
 
-  seed_symbol_starts_loop :
+  seed_marks_unlocked_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && retire_header.seed_symbol
-                   |-> next_state.seeded
-                   && next_state.integ == PHASE_W'(next_state.seed_bin) <<< SEED_SHIFT);
+                   stage_valid[RETIRE_STAGE] && check_seed_taken
+                   |-> next_state.seed_bin == check_seed_bin_q
+                   && next_state.seeded == (check_start.seeded || !check_start.locked));
+
+  // A locked channel keeps the integrator its loop produced
+  seed_skips_locked_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && check_seed_taken && check_start.locked
+                   |-> next_state.integ == (retire_header.pi_mode ? integ_expected
+                                                                  : check_start.integ));
 
   seed_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && !retire_header.seed_symbol
+                   stage_valid[RETIRE_STAGE] && !check_seed_taken
                    |-> next_state.seeded == check_start.seeded
                    && next_state.seed_bin == check_start.seed_bin);
 
-  searching_skips_lock_detector :
+  // The lock detector runs on every symbol, searching or not
+  lock_detector_counts_symbol :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && check_searching
-                   |-> !declare && !window_end
-                   && statistics(
-      next_state
-  ) == statistics(
-      check_start
-  ));
+                   stage_valid[RETIRE_STAGE]
+                   |-> next_state.win_count == check_start.win_count + 1'b1
+                   && window_end == (&check_start.win_count));
 
   capture_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -839,13 +849,13 @@ module sal_carrier
 
   trial_sums_accumulate :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && !check_searching && !check_window_short
+                   stage_valid[RETIRE_STAGE] && !check_window_short
                    |-> (TRIAL_SUM_W + 1)'(next_state.trial_pos64) == trial_pos_expected
                    && (TRIAL_SUM_W + 1)'(next_state.trial_neg64) == trial_neg_expected);
 
   trial_sums_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && !check_searching && check_window_short
+                   stage_valid[RETIRE_STAGE] && check_window_short
                    |-> next_state.trial_pos64 == '0 && next_state.trial_neg64 == '0);
 
   declare_clears_trial_run :

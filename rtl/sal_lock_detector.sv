@@ -17,7 +17,6 @@ module sal_lock_detector
     input  loop_mode_e                    loop_mode,
     input  logic                          pi_mode,
     input  logic                          increment,
-    input  logic                          searching,
     input  logic                          seed_symbol,
     input  logic                          power_statistic,
     input  logic                          plateau_armed,
@@ -127,7 +126,6 @@ module sal_lock_detector
       .eps       (eps),
       .pi_mode   (pi_mode),
       .increment (increment),
-      .freeze    (searching),
       .loop_kp   (loop_kp),
       .loop_ki   (loop_ki),
       .theta     (state.theta),
@@ -139,22 +137,6 @@ module sal_lock_detector
   // ==========================================================================
   // Cycle 0: running sums
   // ==========================================================================
-  // A searching symbol adds nothing and ends no window, so every statistic
-  // keeps its value and only the age counts.
-  logic signed [    ANGLE_W-1:0] eps_used;
-  logic        [    POWER_W-1:0] error_power_used;
-  logic        [    POWER_W-1:0] trial_power_pos_used;
-  logic        [    POWER_W-1:0] trial_power_neg_used;
-  logic        [SAT_COUNT_W-1:0] sat_count_used;
-  logic        [            1:0] flags_used;
-
-  assign eps_used = searching ? '0 : eps;
-  assign error_power_used = searching ? '0 : error_power;
-  assign trial_power_pos_used = searching ? '0 : trial_power_pos;
-  assign trial_power_neg_used = searching ? '0 : trial_power_neg;
-  assign sat_count_used = searching ? '0 : sat_count;
-  assign flags_used = searching ? '0 : state.pend_flags;
-
   // eps * eps is formed from phi * phi so that the multiplier does not wait
   // for the fold. A folded eps is +-2^15 - phi, which adds 2^22 -+ 2^8 phi to
   // the square after the shift by eight.
@@ -174,8 +156,8 @@ module sal_lock_detector
   assign phi_signed = $signed(phi);
   assign fix_base = fold_positive ? QUARTER_TURN - FIX_BASE_W'(phi_signed)
                                   : QUARTER_TURN + FIX_BASE_W'(phi_signed);
-  assign eps_sum_new = state.eps_sum + EPS_SUM_W'(eps_used);
-  assign sat_sum_wide = (SAT_SUM_W + 1)'(state.sat_sum) + (SAT_SUM_W + 1)'(sat_count_used);
+  assign eps_sum_new = state.eps_sum + EPS_SUM_W'(eps);
+  assign sat_sum_wide = (SAT_SUM_W + 1)'(state.sat_sum) + (SAT_SUM_W + 1)'(sat_count);
 
   // The reference is the window H earlier, with H = min(horizon, 4). When H
   // is zero the rule is never armed and the reference is not used.
@@ -185,7 +167,6 @@ module sal_lock_detector
   assign plateau_reference_shifted = plateau_reference >> thresholds.plateau_shift;
   assign age_new = (state.age == AGE_MAX) ? AGE_MAX : state.age + 1'b1;
 
-  logic                           searching_1_q;
   logic                           seed_symbol_1_q;
   logic                           window_short_1_q;
   logic                           window_long_1_q;
@@ -221,7 +202,8 @@ module sal_lock_detector
   assign sat_sum_new = sat_sum_wide[SAT_SUM_W] ? SAT_SUM_MAX : sat_sum_wide[SAT_SUM_W-1:0];
   assign acq_windows_new = (state.acq_windows == ACQ_MAX) ? ACQ_MAX : state.acq_windows + 1'b1;
   assign var_room = (VAR_W + 1)'(thresholds.unlock_var) - (VAR_W + 1)'(state.var_sum);
-  assign flag_sum_new = state.flag_sum + FLAG_SUM_W'(flags_used[0]) + FLAG_SUM_W'(flags_used[1]);
+  assign flag_sum_new = state.flag_sum + FLAG_SUM_W'(state.pend_flags[0])
+                      + FLAG_SUM_W'(state.pend_flags[1]);
 
   always_comb begin
     carried.pend_err    = state.pend_err;
@@ -243,24 +225,23 @@ module sal_lock_detector
   end
 
   always_ff @(posedge clk) begin
-    searching_1_q       <= searching;
     seed_symbol_1_q     <= seed_symbol;
-    window_short_1_q    <= !searching && (&state.win_count[SHORT_WINDOW_W-1:0]);
-    window_long_1_q     <= !searching && (&state.win_count);
+    window_short_1_q    <= &state.win_count[SHORT_WINDOW_W-1:0];
+    window_long_1_q     <= &state.win_count;
     power_statistic_1_q <= power_statistic;
     plateau_armed_1_q   <= plateau_armed;
     auto_mode_1_q       <= loop_mode == LOOP_AUTO;
     seed_allowed_1_q    <= loop_mode == LOOP_AUTO_GAIN1;
     trk_mode_1_q        <= loop_mode == LOOP_TRK;
-    fold_1_q            <= !searching && (fold_positive || fold_negative);
+    fold_1_q            <= fold_positive || fold_negative;
     fix_base_1_q        <= fix_base;
     phi_square_1_q      <= phi_signed * phi_signed;
     eps_sum_1_q         <= eps_sum_new;
     eps_sq_sum_1_q      <= state.eps_sq_sum;
-    pwr64_1_q           <= state.pwr64 + PWR64_W'(error_power_used);
-    trial_pos64_1_q     <= state.trial_pos64 + PWR64_W'(trial_power_pos_used);
-    trial_neg64_1_q     <= state.trial_neg64 + PWR64_W'(trial_power_neg_used);
-    pwr256_1_q          <= state.pwr256 + WINDOW_PWR_W'(error_power_used);
+    pwr64_1_q           <= state.pwr64 + PWR64_W'(error_power);
+    trial_pos64_1_q     <= state.trial_pos64 + PWR64_W'(trial_power_pos);
+    trial_neg64_1_q     <= state.trial_neg64 + PWR64_W'(trial_power_neg);
+    pwr256_1_q          <= state.pwr256 + WINDOW_PWR_W'(error_power);
     sat_sum_1_q         <= sat_sum_new;
     flag_sum_1_q        <= flag_sum_new;
     acq_windows_1_q     <= acq_windows_new;
@@ -292,7 +273,7 @@ module sal_lock_detector
   assign mean = eps_sum_1_q[EPS_SUM_W-1:MEAN_SHIFT];
   assign square_fix = fold_1_q ? (FIX_BASE_W + SQUARE_SHIFT)'(fix_base_1_q) <<< SQUARE_SHIFT : '0;
   assign eps_sq_sum_term = MARGIN_W'(eps_sq_sum_1_q);
-  assign square_term = searching_1_q ? '0 : MARGIN_W'(phi_square_1_q >>> SQUARE_SHIFT);
+  assign square_term = MARGIN_W'(phi_square_1_q >>> SQUARE_SHIFT);
   assign fix_term = MARGIN_W'(square_fix);
 
   // Each sum is written out in full so that it maps to one carry-save tree
@@ -317,9 +298,8 @@ module sal_lock_detector
                           && (trial_neg64_1_q < pwr64_half);
   assign rotated_grid = trial_pos_fits || trial_neg_fits;
 
-  logic                           searching_2_q;
-  logic                           seed_symbol_2_q;
-  logic                           seed_current_2_q;
+  logic                           seed_applied_2_q;
+  logic                           seed_taken_2_q;
   bin_t                           seed_bin_2_q;
   logic                           window_short_2_q;
   logic                           window_long_2_q;
@@ -352,9 +332,8 @@ module sal_lock_detector
   carried_t                       state_2_q;
 
   always_ff @(posedge clk) begin
-    searching_2_q         <= searching_1_q;
-    seed_symbol_2_q       <= seed_symbol_1_q;
-    seed_current_2_q      <= seed_current;
+    seed_taken_2_q        <= seed_symbol_1_q && seed_current;
+    seed_applied_2_q      <= seed_symbol_1_q && seed_current && !state_1_q.locked;
     seed_bin_2_q          <= seed_bin;
     window_short_2_q      <= window_short_1_q;
     window_long_2_q       <= window_long_1_q;
@@ -468,20 +447,19 @@ module sal_lock_detector
   // ==========================================================================
   // Next state
   // ==========================================================================
-  // The seed symbol starts the loop from the search's peak, or from zero when
-  // the seed-table entry is missing or stale.
+  // The search's seed replaces the loop's integrator of an unlocked channel
+  // before a gain-one lock adds the window mean. A locked channel takes only
+  // the bin, and a missing or stale entry changes nothing.
   history_t               history;
-  logic                   seed_taken;
   logic     [PHASE_W-1:0] search_seed;
   logic     [PHASE_W-1:0] window_seed;
+  logic     [PHASE_W-1:0] integ_base;
   logic     [PHASE_W-1:0] integ_next;
 
-  assign seed_taken = seed_symbol_2_q && seed_current_2_q;
-  assign search_seed = seed_taken ? PHASE_W'(seed_bin_2_q) <<< SEED_SHIFT : '0;
+  assign search_seed = PHASE_W'(seed_bin_2_q) <<< SEED_SHIFT;
   assign window_seed = PHASE_W'(eps_sum_2_q) <<< WINDOW_SEED_SHIFT;
-  assign integ_next = seed_symbol_2_q ? search_seed
-                    : seed_integ ? loop_integ + window_seed
-                    : loop_integ;
+  assign integ_base = seed_applied_2_q ? search_seed : loop_integ;
+  assign integ_next = seed_integ ? integ_base + window_seed : integ_base;
 
   assign history = window_long_2_q ? {state_2_q.pwr_hist[PWR_HIST_DEPTH-2:0], pwr256_2_q}
                                    : state_2_q.pwr_hist;
@@ -496,7 +474,7 @@ module sal_lock_detector
     next_state.pend_leak   = state_2_q.pend_leak;
     next_state.locked      = !declare && (lock_now || state_2_q.locked);
     next_state.tracking    = declare ? trk_mode_2_q : start_tracking || state_2_q.tracking;
-    next_state.win_count   = state_2_q.win_count + WIN_COUNT_W'(!searching_2_q);
+    next_state.win_count   = state_2_q.win_count + 1'b1;
     next_state.eps_sum     = window_short_2_q ? '0 : eps_sum_2_q;
     next_state.eps_sq_sum  = window_short_2_q ? '0 : eps_sq_sum_2_q;
     next_state.var_sum     = var_sum;
@@ -513,8 +491,8 @@ module sal_lock_detector
     next_state.trial_run   = trial_run_final;
     next_state.acq_windows = acq_windows;
     next_state.eps_mean    = window_short_2_q ? eps_mean_2_q : state_2_q.eps_mean;
-    next_state.seeded      = seed_taken || state_2_q.seeded;
-    next_state.seed_bin    = seed_taken ? seed_bin_2_q : state_2_q.seed_bin;
+    next_state.seeded      = seed_applied_2_q || state_2_q.seeded;
+    next_state.seed_bin    = seed_taken_2_q ? seed_bin_2_q : state_2_q.seed_bin;
   end
 
   assign window_end   = window_long_2_q;
@@ -529,7 +507,7 @@ module sal_lock_detector
   assign thresholds_unused = ^{thresholds.agc_target, thresholds.block_timeout,
                                thresholds.agc_fast_len, thresholds.agc_fast_shift,
                                thresholds.eq_hold, thresholds.plateau_arm, thresholds.search_en,
-                               thresholds.search_start};
+                               thresholds.search_ring, thresholds.search_start};
 
   // ==========================================================================
   // Assertions
@@ -550,10 +528,8 @@ module sal_lock_detector
     end
   end
 
-  assign trial_pos64_wide = (PWR64_W + 1)'(state.trial_pos64)
-                            + (PWR64_W + 1)'(trial_power_pos_used);
-  assign trial_neg64_wide = (PWR64_W + 1)'(state.trial_neg64)
-                            + (PWR64_W + 1)'(trial_power_neg_used);
+  assign trial_pos64_wide = (PWR64_W + 1)'(state.trial_pos64) + (PWR64_W + 1)'(trial_power_pos);
+  assign trial_neg64_wide = (PWR64_W + 1)'(state.trial_neg64) + (PWR64_W + 1)'(trial_power_neg);
   assign trial_bound = ((PWR64_W + 1)'(state.win_count[SHORT_WINDOW_W-1:0]) + 1'b1)
                        * (PWR64_W + 1)'({POWER_W{1'b1}});
 

@@ -13,7 +13,6 @@ module sal_phase_loop
     input  logic signed [ANGLE_W-1:0] eps,
     input  logic                      pi_mode,
     input  logic                      increment,
-    input  logic                      freeze,
     input  logic        [   KP_W-1:0] loop_kp,
     input  logic        [   KI_W-1:0] loop_ki,
     input  logic        [PHASE_W-1:0] theta,
@@ -39,7 +38,6 @@ module sal_phase_loop
   phase_t theta_integ_q;
   logic   pi_mode_q;
   logic   increment_q;
-  logic   freeze_q;
 
   assign detector_phase = PHASE_W'(eps) <<< ANGLE_SHIFT;
 
@@ -52,7 +50,6 @@ module sal_phase_loop
     theta_integ_q    <= theta + integ;
     pi_mode_q        <= pi_mode;
     increment_q      <= increment;
-    freeze_q         <= freeze;
   end
 
   // ==========================================================================
@@ -60,10 +57,7 @@ module sal_phase_loop
   // ==========================================================================
   // The gain-one form adds the integrator as a fixed increment when asked
   always_ff @(posedge clk) begin
-    if (freeze_q) begin
-      theta_next <= theta_q;
-      integ_next <= integ_q;
-    end else if (pi_mode_q) begin
+    if (pi_mode_q) begin
       theta_next <= theta_integ_q + proportional_q + integral_q;
       integ_next <= integ_q + integral_q;
     end else begin

@@ -9,6 +9,8 @@ module sal_search_capture
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
+    // Static: ring-weighted or plain fourth power
+    input  logic                                          ring_weights,
     // Cycle 0: equalizer output
     input  cplx_t                                         z,
     // Cycle 1: constellation of the symbol
@@ -182,18 +184,22 @@ module sal_search_capture
   // ==========================================================================
   // Cycle 4: ring weight
   // ==========================================================================
+  // The plain fourth power weighs every ring by +1, empty rings included
+  logic  [1:0] ring_sign;
   logic  [1:0] weight;
   logic  [1:0] weight_q;
   cplx_t       fourth_5_q;
 
   always_comb begin
-    weight = QAM_RING_SIGN[QAM16][ring_q];
+    ring_sign = QAM_RING_SIGN[QAM16][ring_q];
     for (int unsigned code = 0; code < $size(QAM_RING_K); code++) begin
       if (qam_4_q == qam_e'(code)) begin
-        weight = QAM_RING_SIGN[code][ring_q];
+        ring_sign = QAM_RING_SIGN[code][ring_q];
       end
     end
   end
+
+  assign weight = ring_weights ? ring_sign : WEIGHT_PLUS;
 
   always_ff @(posedge clk) begin
     weight_q   <= weight;
