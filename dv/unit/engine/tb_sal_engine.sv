@@ -12,7 +12,7 @@ module tb_sal_engine;
   // Traffic phases: slots, percent of slots filled, channels used, percent of
   // commits with a small step size, per-mille of picks with a requested
   // initialization, threshold style (-1 random, see random_thresholds)
-  localparam int unsigned PHASES = 9;
+  localparam int unsigned PHASES = 10;
   localparam int unsigned PHASE_SLOTS[PHASES] = '{
       16000,
       11000,
@@ -22,15 +22,21 @@ module tb_sal_engine;
       16000,
       6000,
       9500,
-      8000
+      8000,
+      22000
   };
-  localparam int unsigned PHASE_FILL[PHASES] = '{100, 100, 100, 40, 100, 90, 100, 100, 100};
-  localparam int unsigned PHASE_CHANNELS[PHASES] = '{16, 1, 16, 16, 2, 16, 16, 8, 8};
-  localparam int unsigned PHASE_SMALL_MU[PHASES] = '{10, 0, 40, 10, 10, 5, 0, 0, 0};
-  localparam int unsigned PHASE_INIT[PHASES] = '{2, 0, 4, 0, 1, 3, 0, 0, 0};
-  localparam int PHASE_THRESHOLDS[PHASES] = '{-1, 1, 0, -1, 1, 3, 5, 6, 7};
+  localparam int unsigned PHASE_FILL[PHASES] = '{100, 100, 100, 40, 100, 90, 100, 100, 100, 100};
+  localparam int unsigned PHASE_CHANNELS[PHASES] = '{16, 1, 16, 16, 2, 16, 16, 8, 8, 8};
+  localparam int unsigned PHASE_SMALL_MU[PHASES] = '{10, 0, 40, 10, 10, 5, 0, 0, 0, 0};
+  localparam int unsigned PHASE_INIT[PHASES] = '{2, 0, 4, 0, 1, 3, 0, 0, 0, 0};
+  localparam int PHASE_THRESHOLDS[PHASES] = '{-1, 1, 0, -1, 1, 3, 5, 6, 7, 8};
   localparam int GRID_THRESHOLDS = 6;
   localparam int ROTATED_THRESHOLDS = 7;
+  localparam int SEARCH_THRESHOLDS = 8;
+  localparam int unsigned SEARCH_START_MAX = 40;
+  localparam int unsigned SEED_DISTANCE = SEARCH_SYMBOLS - 1 + SEED_LATENCY;
+  localparam int unsigned WORD_SYMBOLS = SEARCH_D * CAPTURE_PER_WORD;
+  localparam bit SEARCH_ON = 1'b0;
   localparam real QUARTER_TURN = 3.14159265358979 / 2.0;
   localparam real TRIAL_ANGLE = 3.14159265358979 / 10.0;
   localparam int unsigned TOTAL_SLOTS = PHASE_SLOTS.sum();
@@ -40,14 +46,16 @@ module tb_sal_engine;
   localparam int unsigned REREAD_GAP = TURNAROUND - PREFETCH_CYCLES;
   localparam int unsigned MAX_ERRORS = 10;
 
-  logic        clk;
-  logic        rst_n;
-  sal_cfg_t    cfg;
-  slot_t       slot;
-  row_rd_t     row_rd;
-  row_wb_t     row_wb;
-  filter_rsp_t filter_rsp;
-  retire_t     retire;
+  logic                           clk;
+  logic                           rst_n;
+  sal_cfg_t                       cfg;
+  slot_t                          slot;
+  row_rd_t                        row_rd;
+  row_wb_t                        row_wb;
+  filter_rsp_t                    filter_rsp;
+  retire_t                        retire;
+  seed_entry_t [NUM_CHANNELS-1:0] seed_table;
+  capture_wr_t                    capture_wr;
 
   sal_equalizer #(
       .slot_t  (slot_t),
@@ -64,16 +72,20 @@ module tb_sal_engine;
   );
 
   sal_carrier #(
-      .slot_t  (slot_t),
-      .rsp_t   (filter_rsp_t),
-      .retire_t(retire_t)
+      .slot_t      (slot_t),
+      .rsp_t       (filter_rsp_t),
+      .retire_t    (retire_t),
+      .capture_wr_t(capture_wr_t),
+      .seed_entry_t(seed_entry_t)
   ) u_carrier (
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
       .slot      (slot),
       .filter_rsp(filter_rsp),
-      .retire    (retire)
+      .seed_table(seed_table),
+      .retire    (retire),
+      .capture_wr(capture_wr)
   );
 
   // ==========================================================================
@@ -121,9 +133,15 @@ module tb_sal_engine;
   bit              picked_before    [NUM_CHANNELS];
   int unsigned     symbol_index     [NUM_CHANNELS];
   sal_engine_model model            [NUM_CHANNELS];
+  epoch_t          search_epoch     [NUM_CHANNELS];
+  search_capture_t captured         [NUM_CHANNELS];
   slot_record      flight           [           $];
   slot_record      write_queue      [           $];
   global_cfg_t     glb;
+
+  // Search registers, static for the run
+  bit              search_on;
+  int unsigned     search_start;
 
   // Source shape per channel
   string           style            [NUM_CHANNELS];
@@ -177,7 +195,9 @@ module tb_sal_engine;
   // constant inputs meet the comparisons at equality, 6 leaves the plateau
   // rule as the only way to declare and keeps a channel with eps noise from
   // locking, 7 sets LOCK_PWR where a constellation turned by 18 degrees
-  // passes on a trial grid and fails on the normal one. The equalizer hold
+  // passes on a trial grid and fails on the normal one, 8 lets a clean
+  // channel lock and keep its lock while a random one never locks. The
+  // search registers are static, so every style keeps them. The equalizer hold
   // stays short where the rules must act within a phase of about a thousand
   // symbols per channel.
   function automatic global_cfg_t random_thresholds(input int kind);
@@ -209,6 +229,16 @@ module tb_sal_engine;
         value.eq_hold = chance(50) ? '0 : AID_COUNT_W'($urandom_range(40));
         value.plateau_arm = chance(50) ? '0 : AID_COUNT_W'($urandom_range(600));
         value.plateau_horizon = 3'($urandom_range(7, 1));
+      end
+      8: begin
+        value.lock_var = 24'(1 << 16);
+        value.unlock_var = '1;
+        value.lock_pwr = 28'(1 << 20);
+        value.unlock_pwr = '1;
+        value.sat_limit = '1;
+        value.acq_timeout = '1;
+        value.eq_hold = AID_COUNT_W'($urandom_range(300));
+        value.plateau_horizon = '0;
       end
       7: begin
         value.lock_var = '0;
@@ -261,6 +291,8 @@ module tb_sal_engine;
         value.plateau_horizon = 3'($urandom());
       end
     endcase
+    value.search_en = search_on;
+    value.search_start = SEARCH_START_W'(search_start);
     return value;
   endfunction
 
@@ -469,12 +501,18 @@ module tb_sal_engine;
       restyle(channel);
     end
 
+    // Every applied initialization starts a new search epoch
+    if (init_due[channel] != INIT_NONE) begin
+      search_epoch[channel] = search_epoch[channel] + 1'b1;
+    end
+
     record = new();
     record.channel = channel;
     record.index = symbol_index[channel];
     record.pick = cycle;
     record.header.valid = 1'b1;
     record.header.channel = channel;
+    record.header.epoch = search_epoch[channel];
     record.header.ctl.gen = generation[channel];
     record.header.ctl.init = init_due[channel];
     record.header.ctl.commit = commit;
@@ -554,6 +592,28 @@ module tb_sal_engine;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Search timing by the symbol's age at slot start, as the algorithm states it
+  function automatic bit searching(input slot_record record);
+    loop_mode_e mode;
+    mode = record.header.ctl.cfg.loop_mode;
+    return (mode == LOOP_AUTO || mode == LOOP_AUTO_GAIN1) && glb.search_en
+        && int'(record.header.state.age) <= search_start + SEED_DISTANCE;
+  endfunction
+
+  function automatic bit seed_symbol(input slot_record record);
+    return searching(record) && int'(record.header.state.age) == search_start + SEED_DISTANCE;
+  endfunction
+
+  // Capture position, or -1 outside the capture
+  function automatic int capture_offset(input slot_record record);
+    int offset;
+    offset = int'(record.header.state.age) - int'(search_start);
+    if (!searching(record) || offset < 0 || offset >= SEARCH_SYMBOLS) begin
+      return -1;
+    end
+    return offset;
+  endfunction
+
   function automatic void note_cover(input slot_record record);
     sal_eng_result_t             result;
     logic            [AGE_W-1:0] age;
@@ -594,6 +654,11 @@ module tb_sal_engine;
     if (lock_edge && mode == LOOP_AUTO) hits["auto lock"]++;
     if (lock_edge && mode == LOOP_AUTO_GAIN1) hits["gain-one lock seed"]++;
     if (lock_edge && mode == LOOP_TRK) hits["tracking lock"]++;
+    if (seed_symbol(record)) begin
+      hits[unlocked?"seed unlocked" : "seed while locked"]++;
+      if (lock_edge) hits["seed and lock"]++;
+    end
+    if (lock_edge && searching(record) && !seed_symbol(record)) hits["lock while searching"]++;
   endfunction
 
   // ==========================================================================
@@ -671,6 +736,51 @@ module tb_sal_engine;
     compare(record, "state.trial_run", 64'(expected.state.trial_run), 64'(retire.state.trial_run));
     compare(record, "state.acq_windows", 64'(expected.state.acq_windows),
             64'(retire.state.acq_windows));
+  endtask
+
+  // A capture word comes with the retire of the symbol that ends it. Its
+  // entries are kept per channel, and the word that ends the capture writes
+  // the seed table with the peak of those entries.
+  task automatic check_capture(input slot_record record);
+    int              offset;
+    int unsigned     word;
+    int unsigned     entry;
+    bit              expected_valid;
+    bin_t            bin;
+    // The peak's power is not checked here
+    // verilator lint_off UNUSEDSIGNAL
+    longint unsigned power;
+    // verilator lint_on UNUSEDSIGNAL
+    offset = capture_offset(record);
+    expected_valid = offset >= 0 && offset % WORD_SYMBOLS == WORD_SYMBOLS - 1;
+    if (capture_wr.valid !== expected_valid) begin
+      fail_case($sformatf(
+                "%s capture_wr.valid %b, expected %b", who(record), capture_wr.valid, expected_valid
+                ));
+      return;
+    end
+    if (!expected_valid) begin
+      return;
+    end
+    word = offset / WORD_SYMBOLS;
+    compare(record, "capture_wr.channel", 64'(record.channel), 64'(capture_wr.channel));
+    compare(record, "capture_wr.epoch", 64'(record.header.epoch), 64'(capture_wr.epoch));
+    compare(record, "capture_wr.word", 64'(word), 64'(capture_wr.word));
+    compare(record, "capture_wr.last", 64'(word == CAPTURE_WORDS - 1), 64'(capture_wr.last));
+    for (int j = 0; j < CAPTURE_PER_WORD; j++) begin
+      entry = word * CAPTURE_PER_WORD + j;
+      compare(record, $sformatf("capture entry %0d.i", entry),
+              64'(model[record.channel].entries[entry].i), 64'(capture_wr.data[j].i));
+      compare(record, $sformatf("capture entry %0d.q", entry),
+              64'(model[record.channel].entries[entry].q), 64'(capture_wr.data[j].q));
+      captured[record.channel][entry] = capture_wr.data[j];
+    end
+    hits[glb.search_ring?"capture ring weights" : "capture plain"]++;
+    if (word == CAPTURE_WORDS - 1) begin
+      bin = sal_search_model::peak(captured[record.channel], power);
+      seed_table[record.channel] = '{valid: 1'b1, epoch: capture_wr.epoch, bin: bin};
+      hits["capture last"]++;
+    end
   endtask
 
   // Row write-backs come in three consecutive cycles per slot, in slot order,
@@ -825,8 +935,11 @@ module tb_sal_engine;
 
     if (retire.valid !== (retire_record != null)) begin
       fail_case($sformatf("retire.valid %b, expected %b", retire.valid, retire_record != null));
+    end else if (retire_record == null && capture_wr.valid !== 1'b0) begin
+      fail_case($sformatf("capture_wr.valid %b without a retire", capture_wr.valid));
     end else if (retire_record != null) begin
       check_retire(retire_record);
+      check_capture(retire_record);
       state_array[retire_record.channel] = retire.state;
       in_flight[retire_record.channel]   = 1'b0;
       if (retire.declare && retire_record.header.ctl.cfg.auto_reacq
@@ -858,12 +971,18 @@ module tb_sal_engine;
       cfg = (cfg << 32) | sal_cfg_t'($urandom());
     end
     glb = cfg.glb;
+    search_on = SEARCH_ON;
+    search_start = $urandom_range(SEARCH_START_MAX);
+    glb.search_en = search_on;
+    glb.search_start = SEARCH_START_W'(search_start);
+    seed_table = '0;
     small_mu_percent = 10;
     init_permille = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       model[c] = new();
       active_cfg[c] = random_cfg();
       generation[c] = gen_t'($urandom());
+      search_epoch[c] = epoch_t'($urandom());
       init_due[c] = INIT_FULL;
       in_flight[c] = 1'b0;
       picked_before[c] = 1'b0;
@@ -889,12 +1008,14 @@ module tb_sal_engine;
     // Phases: global thresholds change only while nothing is in flight
     for (int phase = 0; phase < PHASES; phase++) begin
       glb = random_thresholds(PHASE_THRESHOLDS[phase]);
+      glb.search_ring = phase == 0 ? 1'b0 : phase == PHASES - 1 ? 1'b1 : 1'($urandom_range(1));
       fill_percent = PHASE_FILL[phase];
       channel_limit = PHASE_CHANNELS[phase];
       small_mu_percent = PHASE_SMALL_MU[phase];
       init_permille = PHASE_INIT[phase];
       grid_phase = PHASE_THRESHOLDS[phase] == GRID_THRESHOLDS;
-      fixed_phase = grid_phase || PHASE_THRESHOLDS[phase] == ROTATED_THRESHOLDS;
+      fixed_phase = grid_phase || PHASE_THRESHOLDS[phase] == ROTATED_THRESHOLDS
+          || PHASE_THRESHOLDS[phase] == SEARCH_THRESHOLDS;
       // Grid channels are committed and fully initialized at their first pick.
       // On these three grids the rounding leaves a spread of eps that keeps
       // LOCK_VAR = 0 out of reach, and a reference tap of 0 or 1 gives the
@@ -949,6 +1070,25 @@ module tb_sal_engine;
               grid_cfg[c].loop_mode = LOOP_ACQ;
             end
           end
+        end
+      end
+      // Searching channels start afresh and run through the seed. Even
+      // channels are clean and lock, most of them before the seed, and odd
+      // channels carry random samples and never lock.
+      if (PHASE_THRESHOLDS[phase] == SEARCH_THRESHOLDS) begin
+        for (int c = 0; c < channel_limit; c++) begin
+          grid_cfg[c] = random_cfg();
+          grid_cfg[c].loop_mode = chance(50) ? LOOP_AUTO : LOOP_AUTO_GAIN1;
+          grid_cfg[c].mu_acq = 5'($urandom_range(14, 10));
+          grid_cfg[c].mu_trk = 5'($urandom_range(16, 12));
+          grid_cfg[c].leak = '0;
+          grid_commit[c] = 1'b1;
+          init_due[c] = INIT_FULL;
+          generation[c] = generation[c] + 1'b1;
+          style[c] = c % 2 == 0 ? "clean" : "random";
+          rotation[c] = chance(50) ? 0.0 : (real'($urandom_range(100)) - 50.0) / 10000.0;
+          scale[c] = 1.0;
+          noise[c] = chance(50) ? 0.0 : 2.0;
         end
       end
       if (PHASE_THRESHOLDS[phase] == 5) begin
@@ -1010,6 +1150,14 @@ module tb_sal_engine;
         "auto reacquire",
         "back to back"
     };
+    if (search_on) begin
+      required.push_back("capture plain");
+      required.push_back("capture ring weights");
+      required.push_back("capture last");
+      required.push_back("seed unlocked");
+      required.push_back("seed while locked");
+      required.push_back("lock while searching");
+    end
     foreach (required[k]) begin
       if (!hits.exists(required[k]) || hits[required[k]] == 0) begin
         $fatal(1, "FAIL: stimulus never reached %s", required[k]);
