@@ -196,7 +196,7 @@ module tb_sal_engine;
   // rule as the only way to declare and keeps a channel with eps noise from
   // locking, 7 sets LOCK_PWR where a constellation turned by 18 degrees
   // passes on a trial grid and fails on the normal one, 8 lets a clean
-  // channel lock and keep its lock while a random one never locks. The
+  // channel lock and keeps a noisy one from locking. The
   // search registers are static, so every style keeps them. The equalizer hold
   // stays short where the rules must act within a phase of about a thousand
   // symbols per channel.
@@ -231,9 +231,9 @@ module tb_sal_engine;
         value.plateau_horizon = 3'($urandom_range(7, 1));
       end
       8: begin
-        value.lock_var = 24'(1 << 16);
+        value.lock_var = 24'(1 << 12);
         value.unlock_var = '1;
-        value.lock_pwr = 28'(1 << 20);
+        value.lock_pwr = 28'(1 << 16);
         value.unlock_pwr = '1;
         value.sat_limit = '1;
         value.acq_timeout = '1;
@@ -1073,8 +1073,8 @@ module tb_sal_engine;
         end
       end
       // Searching channels start afresh and run through the seed. Even
-      // channels are clean and lock, most of them before the seed, and odd
-      // channels carry random samples and never lock.
+      // channels are clean and can lock before the seed, and odd channels
+      // are too noisy to lock.
       if (PHASE_THRESHOLDS[phase] == SEARCH_THRESHOLDS) begin
         for (int c = 0; c < channel_limit; c++) begin
           grid_cfg[c] = random_cfg();
@@ -1085,10 +1085,10 @@ module tb_sal_engine;
           grid_commit[c] = 1'b1;
           init_due[c] = INIT_FULL;
           generation[c] = generation[c] + 1'b1;
-          style[c] = c % 2 == 0 ? "clean" : "random";
+          style[c] = c % 2 == 0 ? "clean" : "noisy";
           rotation[c] = chance(50) ? 0.0 : (real'($urandom_range(100)) - 50.0) / 10000.0;
           scale[c] = 1.0;
-          noise[c] = chance(50) ? 0.0 : 2.0;
+          noise[c] = c % 2 == 0 ? 0.0 : 40.0;
         end
       end
       if (PHASE_THRESHOLDS[phase] == 5) begin
