@@ -63,6 +63,18 @@ CONSTELLATIONS = {
 }
 QAM_CODE = {16: 0, 32: 1, 64: 2, 128: 3, 256: 4}
 
+# frequency search
+SEARCH_N       = 256
+SEARCH_D       = 4
+SEARCH_L       = 704
+SEARCH_BITS    = 8
+SEARCH_GUARD   = 2
+RING_COUNT     = 64
+SQUARE_SHIFT   = 13
+FOURTH_SHIFT   = 18
+SQUARE_MAX     = 2.0 ** 17 - 1
+FOURTH_MAX     = 2.0 ** 15 - 1
+
 
 # ============================================================================
 # Registers
@@ -89,13 +101,16 @@ class Config:
     lock_pwr:        float = 81920.0
     unlock_pwr:      float = 524288.0
     plateau_shift:   int   = 4
-    acq_timeout:     int   = 32
+    acq_timeout:     int   = 64
     sat_limit:       int   = 64
     agc_fast_len:    int   = 256
     agc_fast_shift:  int   = 10
     eq_hold:         int   = 256
     plateau_arm:     int   = 4095
     plateau_horizon: int   = 4
+    search_en:       int   = 1
+    search_start:    int   = 256
+    capture_shift:   int   = 5
 
     def registers(self):
         return {
@@ -341,11 +356,12 @@ def arcsine_detector(zd, decision):
     return math.asin(max(min(u.imag / magnitude, 1.0), -1.0)) * ANGLE16 / TWO_PI
 
 
-def phase_loop(theta, integ, eps, pi_form, kp, ki):
-    """Gain-one or PI phase loop, angles in radians."""
+def phase_loop(theta, integ, eps, pi_form, kp, ki, inc=0.0):
+    """Gain-one or PI phase loop, angles in radians; inc is the fixed
+    per-symbol step of the gain-one form."""
     eps_rad = eps * TWO_PI / ANGLE16
     if not pi_form:
-        return math.remainder(theta + eps_rad, TWO_PI), integ
+        return math.remainder(theta + eps_rad + inc, TWO_PI), integ
     integ = math.remainder(integ + eps_rad * 2.0 ** -ki, TWO_PI)
     return math.remainder(theta + eps_rad * 2.0 ** -kp + integ, TWO_PI), integ
 
@@ -361,6 +377,89 @@ def loop_form(cfg, tracking):
     if cfg.loop_mode == LOOP_AUTO_GAIN1 and tracking:
         return True, cfg.loop_kp, cfg.loop_ki, False
     return False, 0, 0, False
+
+
+# ============================================================================
+# Frequency search
+# ============================================================================
+def ring_signs(qam):
+    """Sign of the summed Re(a^4) of each ring, from the constellation."""
+    levels, _, _, corner, _ = CONSTELLATIONS[qam]
+    values = np.arange(-levels + 1, levels, 2)
+    sums = np.zeros(RING_COUNT)
+    counts = np.zeros(RING_COUNT, dtype=int)
+    for v_i in values:
+        for v_q in values:
+            if corner is not None and abs(v_i) >= corner and abs(v_q) >= corner:
+                continue
+            ring = (v_i * v_i + v_q * v_q - 2) // 8
+            if ring < RING_COUNT:
+                sums[ring] += (complex(v_i, v_q) ** 4).real
+                counts[ring] += 1
+    return [int(np.sign(total)) if count else 0 for total, count in zip(sums, counts)]
+
+
+RING_SIGN = {code: ring_signs(code) for code in CONSTELLATIONS}
+
+
+def search_ages(cfg):
+    """Ages of the first and last captured symbols and of the seed symbol."""
+    first = cfg.search_start
+    last = first + SEARCH_N * SEARCH_D - 1
+    return first, last, last + SEARCH_L
+
+
+def searches(cfg):
+    return bool(cfg.search_en) and cfg.loop_mode in (LOOP_AUTO, LOOP_AUTO_GAIN1)
+
+
+def ring_fourth_power(z, qam):
+    """Ring-weighted fourth power of Z with the clamps of the capture."""
+    code = qam if qam in CONSTELLATIONS else 0
+    grid = CONSTELLATIONS[code][1]
+    square = clip_complex(z * z * 2.0 ** -SQUARE_SHIFT, SQUARE_MAX)
+    fourth = clip_complex(square * square * 2.0 ** -FOURTH_SHIFT, FOURTH_MAX)
+    magnitude = z.real * z.real + z.imag * z.imag
+    ring = min(int(math.floor(magnitude / (8.0 * grid * grid) + 0.25)), RING_COUNT - 1)
+    return RING_SIGN[code][ring] * fourth
+
+
+class Capture:
+    """Capture of one search: D-symbol sums rounded to B-bit entries."""
+
+    def __init__(self, cfg):
+        self.qam = cfg.qam
+        self.shift = cfg.capture_shift
+        self.total = 0j
+        self.entries = np.zeros(SEARCH_N, dtype=complex)
+
+    def add(self, z, index):
+        self.total += ring_fourth_power(z, self.qam)
+        if index % SEARCH_D == SEARCH_D - 1:
+            limit = 2.0 ** (SEARCH_BITS - 1)
+            scaled = self.total * 2.0 ** -self.shift
+            entry = [min(max(math.floor(part + 0.5), -limit), limit - 1)
+                     for part in (scaled.real, scaled.imag)]
+            self.entries[index // SEARCH_D] = complex(*entry)
+            self.total = 0j
+
+    def peak(self):
+        """Signed peak bin (the smaller index of equal powers) and its margin
+        in dB over the largest power outside the guard bins."""
+        spectrum = np.fft.fft(self.entries) / SEARCH_N
+        power = np.abs(spectrum) ** 2
+        signed = np.roll(power, SEARCH_N // 2)
+        best = int(np.argmax(signed)) - SEARCH_N // 2
+        distance = np.abs((np.arange(SEARCH_N) - best + SEARCH_N // 2) % SEARCH_N - SEARCH_N // 2)
+        rest = power[distance > SEARCH_GUARD].max()
+        peak = power[best % SEARCH_N]
+        margin = 10.0 * math.log10(peak / rest) if rest > 0 and peak > 0 else float("inf")
+        return best, margin
+
+
+def seed_angle(bin_index):
+    """Per-symbol phase step of a peak bin, wrap24(bin * 2^12) in radians."""
+    return math.remainder(bin_index * TWO_PI / (4 * SEARCH_N * SEARCH_D), TWO_PI)
 
 
 # ============================================================================
@@ -560,10 +659,16 @@ def run_channel(t2, cfg, force=None):
     theta_trace = np.zeros(num_symbols)
     integ_trace = np.zeros(num_symbols)
     flag_trace = np.zeros((num_symbols, 2), dtype=bool)
+    searching_trace = np.zeros(num_symbols, dtype=bool)
     declares = []
     locks = []
     forced = []
+    search_log = []
     reacq = False
+    search_on = searches(cfg)
+    capture_first, capture_last, seed_age = search_ages(cfg)
+    capture = Capture(cfg)
+    found = None
 
     for k in range(num_symbols):
         # reacquire
@@ -573,6 +678,8 @@ def run_channel(t2, cfg, force=None):
             pend_g = 0j
             pend_flags = 0
             st = initial_state(cfg)
+            capture = Capture(cfg)
+            found = None
             reacq = False
 
         # forced state
@@ -597,22 +704,34 @@ def run_channel(t2, cfg, force=None):
         zd = derotate(z, rot)
         n_i, n_q, decision, beta_vec = slicer(zd, cfg.qam)
         g, e, flag_i, flag_q = stop_and_go(z, decision, beta_vec, rot)
-        if st.age < cfg.eq_hold:
+        searching = search_on and st.age <= seed_age
+        if st.age < cfg.eq_hold or searching:
             g = 0j
             flag_i = flag_q = False
         pend_g = g
         pend_flags = int(flag_i) + int(flag_q)
         pend_mu = cfg.mu_trk if st.locked else cfg.mu_acq
-
-        # phase loop
-        pi_form, kp, ki, pwr_stat = loop_form(cfg, st.tracking)
         eps = arcsine_detector(zd, decision)
-        theta, integ = phase_loop(theta, integ, eps, pi_form, kp, ki)
 
-        # lock detector
-        trial_q = trial_powers(zd, cfg, 0.0 if pi_form else st.eps_mean)
-        declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg, report,
-                                          trial_q)
+        # Frozen loop and no lock detector while searching, seed at its age
+        if searching:
+            if capture_first <= st.age <= capture_last:
+                capture.add(z, st.age - capture_first)
+            if st.age == capture_last:
+                found = capture.peak()
+            if st.age == seed_age:
+                integ = seed_angle(found[0])
+                search_log.append({"capture_end": k - SEARCH_L, "seed_symbol": k,
+                                   "bin": found[0], "margin_db": found[1]})
+            st.age = min(st.age + 1, AGE_MAX)
+            declare = lock_now = False
+        else:
+            pi_form, kp, ki, pwr_stat = loop_form(cfg, st.tracking)
+            inc = integ if cfg.loop_mode == LOOP_AUTO_GAIN1 else 0.0
+            theta, integ = phase_loop(theta, integ, eps, pi_form, kp, ki, inc)
+            trial_q = trial_powers(zd, cfg, 0.0 if pi_form else st.eps_mean)
+            declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg,
+                                              report, trial_q)
         if declare:
             declares.append(k)
             if cfg.auto_reacq:
@@ -622,7 +741,7 @@ def run_channel(t2, cfg, force=None):
             if cfg.loop_mode in (LOOP_AUTO, LOOP_AUTO_GAIN1):
                 st.tracking = True
             if cfg.loop_mode == LOOP_AUTO_GAIN1:
-                integ = st.seed
+                integ = math.remainder(integ + st.seed, TWO_PI)
 
         hard[k] = (n_i, n_q)
         soft[k] = zd
@@ -633,11 +752,12 @@ def run_channel(t2, cfg, force=None):
         theta_trace[k] = theta
         integ_trace[k] = integ
         flag_trace[k] = (flag_i, flag_q)
+        searching_trace[k] = searching
 
     return {"hard": hard, "soft": soft, "lock": lock, "tracking": tracking, "eps": eps_trace,
             "err": err_trace, "theta": theta_trace, "integ": integ_trace, "flags": flag_trace,
             "declares": declares, "locks": locks, "forced": forced, "report": report,
-            "taps": taps}
+            "taps": taps, "searching": searching_trace, "searches": search_log}
 
 
 # ============================================================================
@@ -753,6 +873,7 @@ def summarize(result, cfg):
         "declares":   result["declares"],
         "causes":     result["report"]["causes"],
         "forced":     result["forced"],
+        "searches":   result["searches"],
         "ser":        result["ser"],
         "registers":  {key: hex(value) for key, value in cfg.registers().items()},
     }
