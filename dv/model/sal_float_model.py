@@ -112,6 +112,14 @@ class Config:
     search_start:    int   = 256
     capture_shift:   int   = 5
 
+    # Model-only search variants, 1 is the specification. ring_weight 0 takes
+    # the plain fourth power, search_hold 0 lets the taps adapt while
+    # searching, and search_freeze 0 runs the loop and lock detector through
+    # the search and seeds the integrator only if the channel is not locked.
+    ring_weight:     int   = 1
+    search_hold:     int   = 1
+    search_freeze:   int   = 1
+
     def registers(self):
         return {
             "CFG0":       (self.qam << 16) | (self.loop_mode << 20) | (self.auto_reacq << 24),
@@ -413,7 +421,7 @@ def searches(cfg):
     return bool(cfg.search_en) and cfg.loop_mode in (LOOP_AUTO, LOOP_AUTO_GAIN1)
 
 
-def ring_fourth_power(z, qam):
+def ring_fourth_power(z, qam, signs):
     """Ring-weighted fourth power of Z with the clamps of the capture."""
     code = qam if qam in CONSTELLATIONS else 0
     grid = CONSTELLATIONS[code][1]
@@ -421,7 +429,7 @@ def ring_fourth_power(z, qam):
     fourth = clip_complex(square * square * 2.0 ** -FOURTH_SHIFT, FOURTH_MAX)
     magnitude = z.real * z.real + z.imag * z.imag
     ring = min(int(math.floor(magnitude / (8.0 * grid * grid) + 0.25)), RING_COUNT - 1)
-    return RING_SIGN[code][ring] * fourth
+    return signs[ring] * fourth
 
 
 class Capture:
@@ -429,12 +437,13 @@ class Capture:
 
     def __init__(self, cfg):
         self.qam = cfg.qam
+        self.signs = RING_SIGN.get(cfg.qam, RING_SIGN[0]) if cfg.ring_weight else [1] * RING_COUNT
         self.shift = cfg.capture_shift
         self.total = 0j
         self.entries = np.zeros(SEARCH_N, dtype=complex)
 
     def add(self, z, index):
-        self.total += ring_fourth_power(z, self.qam)
+        self.total += ring_fourth_power(z, self.qam, self.signs)
         if index % SEARCH_D == SEARCH_D - 1:
             limit = 2.0 ** (SEARCH_BITS - 1)
             scaled = self.total * 2.0 ** -self.shift
@@ -705,7 +714,7 @@ def run_channel(t2, cfg, force=None):
         n_i, n_q, decision, beta_vec = slicer(zd, cfg.qam)
         g, e, flag_i, flag_q = stop_and_go(z, decision, beta_vec, rot)
         searching = search_on and st.age <= seed_age
-        if st.age < cfg.eq_hold or searching:
+        if st.age < cfg.eq_hold or (searching and cfg.search_hold):
             g = 0j
             flag_i = flag_q = False
         pend_g = g
@@ -719,6 +728,7 @@ def run_channel(t2, cfg, force=None):
                 capture.add(z, st.age - capture_first)
             if st.age == capture_last:
                 found = capture.peak()
+        if searching and cfg.search_freeze:
             if st.age == seed_age:
                 integ = seed_angle(found[0])
                 search_log.append({"capture_end": k - SEARCH_L, "seed_symbol": k,
@@ -726,12 +736,17 @@ def run_channel(t2, cfg, force=None):
             st.age = min(st.age + 1, AGE_MAX)
             declare = lock_now = False
         else:
+            seeding = searching and st.age == seed_age
             pi_form, kp, ki, pwr_stat = loop_form(cfg, st.tracking)
             inc = integ if cfg.loop_mode == LOOP_AUTO_GAIN1 else 0.0
             theta, integ = phase_loop(theta, integ, eps, pi_form, kp, ki, inc)
             trial_q = trial_powers(zd, cfg, 0.0 if pi_form else st.eps_mean)
             declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg,
                                               report, trial_q)
+            if seeding and not st.locked:
+                integ = seed_angle(found[0])
+                search_log.append({"capture_end": k - SEARCH_L, "seed_symbol": k,
+                                   "bin": found[0], "margin_db": found[1]})
         if declare:
             declares.append(k)
             if cfg.auto_reacq:
