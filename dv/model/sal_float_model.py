@@ -17,7 +17,9 @@ kept.
 
 The model reads chNN_samples.hex and chNN_symbols.txt as written by
 sal_stimulus.py, runs one channel, and reports the lock symbol, the
-declarations and the symbol error rate after lock.
+declarations, the symbol error rate after lock and, for every frequency
+search, the peak bin and its margin in dB over the largest power more than
+two bins away.
 """
 
 import argparse
