@@ -115,9 +115,11 @@ class Config:
     capture_shift:   int   = 5
 
     # Model-only search variants, 1 is the specification. ring_weight 0 takes
-    # the plain fourth power, search_hold 0 lets the taps adapt while
-    # searching, and search_freeze 0 runs the loop and lock detector through
-    # the search and seeds the integrator only if the channel is not locked.
+    # the plain fourth power and 2 the ring weights with a dead zone of a
+    # quarter ring spacing either side of every ring boundary, search_hold 0
+    # lets the taps adapt while searching, and search_freeze 0 runs the loop
+    # and lock detector through the search and seeds the integrator only if
+    # the channel is not locked.
     ring_weight:     int   = 1
     search_hold:     int   = 1
     search_freeze:   int   = 1
@@ -423,14 +425,17 @@ def searches(cfg):
     return bool(cfg.search_en) and cfg.loop_mode in (LOOP_AUTO, LOOP_AUTO_GAIN1)
 
 
-def ring_fourth_power(z, qam, signs):
+def ring_fourth_power(z, qam, signs, dead_zone=False):
     """Ring-weighted fourth power of Z with the clamps of the capture."""
     code = qam if qam in CONSTELLATIONS else 0
     grid = CONSTELLATIONS[code][1]
     square = clip_complex(z * z * 2.0 ** -SQUARE_SHIFT, SQUARE_MAX)
     fourth = clip_complex(square * square * 2.0 ** -FOURTH_SHIFT, FOURTH_MAX)
     magnitude = z.real * z.real + z.imag * z.imag
-    ring = min(int(math.floor(magnitude / (8.0 * grid * grid) + 0.25)), RING_COUNT - 1)
+    position = magnitude / (8.0 * grid * grid) + 0.25
+    ring = min(int(math.floor(position)), RING_COUNT - 1)
+    if dead_zone and abs(position - math.floor(position) - 0.5) > 0.25:
+        return 0j
     return signs[ring] * fourth
 
 
@@ -440,12 +445,13 @@ class Capture:
     def __init__(self, cfg):
         self.qam = cfg.qam
         self.signs = RING_SIGN.get(cfg.qam, RING_SIGN[0]) if cfg.ring_weight else [1] * RING_COUNT
+        self.dead_zone = cfg.ring_weight == 2
         self.shift = cfg.capture_shift
         self.total = 0j
         self.entries = np.zeros(SEARCH_N, dtype=complex)
 
     def add(self, z, index):
-        self.total += ring_fourth_power(z, self.qam, self.signs)
+        self.total += ring_fourth_power(z, self.qam, self.signs, self.dead_zone)
         if index % SEARCH_D == SEARCH_D - 1:
             limit = 2.0 ** (SEARCH_BITS - 1)
             scaled = self.total * 2.0 ** -self.shift
