@@ -381,14 +381,14 @@ class sal_engine_model;
     code = qam_code(cfg.qam);
     locked = st.locked;
 
-    // Search window by age, and the hold it forces
+    // Search window by age, and the equalizer hold
     age = zext(64'(st.age), AGE_W);
     first = zext(64'(glb.search_start), SEARCH_START_W);
     last = first + longint'(SEARCH_SYMBOLS) - 1;
     seed_age = last + longint'(SEED_LATENCY);
     searching = (cfg.loop_mode == LOOP_AUTO || cfg.loop_mode == LOOP_AUTO_GAIN1) &&
         glb.search_en && age <= seed_age;
-    hold = age < zext(64'(glb.eq_hold), AID_COUNT_W) || searching;
+    hold = age < zext(64'(glb.eq_hold), AID_COUNT_W);
 
     // Loop form, gains and lock statistic of the mode
     case (cfg.loop_mode)
@@ -492,9 +492,7 @@ class sal_engine_model;
     eps = arcsine(zd_i, zd_q, d_i, d_q);
     detector = eps * 256;
     integ = zext(64'(st.integ), PHASE_W);
-    if (searching) begin
-      // Loop frozen for the search
-    end else if (pi_loop) begin
+    if (pi_loop) begin
       integ = wrap_u(integ + (detector >>> ki), PHASE_W);
       theta = wrap_u(theta + (detector >>> kp) + integ, PHASE_W);
     end else if (cfg.loop_mode == LOOP_AUTO_GAIN1) begin
@@ -529,23 +527,16 @@ class sal_engine_model;
     st.theta = PHASE_W'(theta);
     st.integ = PHASE_W'(integ);
 
-    if (searching) begin
-      if (age >= first && age <= last) begin
-        capture(result, result.z, age - first);
-      end
-      if (age == seed_age) begin
-        apply_seed(result);
-      end
-      st.age = AGE_W'(clamp(age + 1, 0, (ONE <<< AGE_W) - 1));
-      result.window_end = 1'b0;
-      result.armed = 1'b0;
-      result.lock_now = 1'b0;
-      result.seeded = 1'b0;
-      result.declare = 1'b0;
-    end else begin
-      lock_detector(result, eps, e_i, e_q, trial_pos, trial_neg,
-                    longint'(flag_i) + longint'(flag_q), clamped, pwr_stat, code, glb);
+    // Search capture and seed ahead of the lock detector, so that a lock on
+    // the seed symbol adds its window mean to the seed
+    if (searching && age >= first && age <= last) begin
+      capture(result, result.z, age - first, glb.search_ring);
     end
+    if (searching && age == seed_age) begin
+      apply_seed(result, locked);
+    end
+    lock_detector(result, eps, e_i, e_q, trial_pos, trial_neg,
+                  longint'(flag_i) + longint'(flag_q), clamped, pwr_stat, code, glb);
 
     result.theta_after = st.theta;
     result.symbol.lock = st.locked;
@@ -557,17 +548,18 @@ class sal_engine_model;
   // Search capture and seed
   // ==========================================================================
   // offset is the symbol's age less SEARCH_START
-  function void capture(inout sal_eng_result_t result, input cplx_t z, input longint offset);
-    capture_sum_t   total;
-    capture_entry_t value;
+  function void capture(inout sal_eng_result_t result, input cplx_t z, input longint offset,
+                        input bit ring);
+    search_fourth_t  fourth;
+    capture_entry_t  value;
     longint unsigned power;
-    int unsigned    index;
-    total = sal_search_model::accumulate(st.cap_sum, sal_search_model::fourth_power(z, cfg.qam));
+    int unsigned     index;
+    fourth = sal_search_model::fourth_power(z, cfg.qam, ring);
     if (wrap_u(offset, SEARCH_D_W) != longint'(SEARCH_D) - 1) begin
-      st.cap_sum = total;
+      st.cap_sum = sal_search_model::accumulate(st.cap_sum, fourth);
       return;
     end
-    value = sal_search_model::entry(total);
+    value = sal_search_model::last_entry(st.cap_sum, fourth);
     st.cap_sum = '0;
     index = int'(offset >>> SEARCH_D_W);
     if (index % CAPTURE_PER_WORD != CAPTURE_PER_WORD - 1) begin
@@ -582,16 +574,19 @@ class sal_engine_model;
     end
   endfunction
 
-  // Without an entry for the current search the integrator starts from zero.
-  function void apply_seed(inout sal_eng_result_t result);
+  // The peak bin is kept either way, and the integrator the loop produced is
+  // replaced only when the channel was unlocked at the start of the symbol.
+  // Without an entry for the current search nothing changes.
+  function void apply_seed(inout sal_eng_result_t result, input bit locked);
     if (!seed_valid) begin
-      st.integ = '0;
       return;
     end
-    st.integ = sal_search_model::seed(seed_bin);
-    st.seeded = 1'b1;
     st.seed_bin = seed_bin;
-    result.seed_applied = 1'b1;
+    if (!locked) begin
+      st.integ = sal_search_model::seed(seed_bin);
+      st.seeded = 1'b1;
+      result.seed_applied = 1'b1;
+    end
   endfunction
 
   // ==========================================================================

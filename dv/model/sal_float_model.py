@@ -111,18 +111,20 @@ class Config:
     plateau_arm:     int   = 4095
     plateau_horizon: int   = 4
     search_en:       int   = 1
+    search_ring:     int   = 0
     search_start:    int   = 256
     capture_shift:   int   = 5
 
-    # Model-only search variants, 1 is the specification. ring_weight 0 takes
-    # the plain fourth power and 2 the ring weights with a dead zone of a
-    # quarter ring spacing either side of every ring boundary, search_hold 0
-    # lets the taps adapt while searching, and search_freeze 0 runs the loop
-    # and lock detector through the search and seeds the integrator only if
-    # the channel is not locked.
+    # Model-only search variants for study, the defaults are the
+    # specification. ring_weight 2 gives the ring weights of search_ring a
+    # dead zone of a quarter ring spacing either side of every ring boundary
+    # and 0 drops them. search_hold 1 holds the taps at the centre spike while
+    # searching, and search_freeze 1 freezes the loop and skips the lock
+    # detector while searching, then seeds the integrator whether locked or
+    # not, as the plan had it.
     ring_weight:     int   = 1
-    search_hold:     int   = 1
-    search_freeze:   int   = 1
+    search_hold:     int   = 0
+    search_freeze:   int   = 0
 
     def registers(self):
         return {
@@ -142,6 +144,7 @@ class Config:
             "AGC_FAST":   self.agc_fast_len | (self.agc_fast_shift << 16),
             "EQ_HOLD":    self.eq_hold,
             "PLATEAU":    self.plateau_arm | (self.plateau_horizon << 16),
+            "SEARCH":     self.search_en | (self.search_ring << 1) | (self.search_start << 16),
         }
 
 
@@ -426,7 +429,8 @@ def searches(cfg):
 
 
 def ring_fourth_power(z, qam, signs, dead_zone=False):
-    """Ring-weighted fourth power of Z with the clamps of the capture."""
+    """Fourth power of Z weighted by the ring signs given, with the clamps of
+    the capture."""
     code = qam if qam in CONSTELLATIONS else 0
     grid = CONSTELLATIONS[code][1]
     square = clip_complex(z * z * 2.0 ** -SQUARE_SHIFT, SQUARE_MAX)
@@ -444,8 +448,9 @@ class Capture:
 
     def __init__(self, cfg):
         self.qam = cfg.qam
-        self.signs = RING_SIGN.get(cfg.qam, RING_SIGN[0]) if cfg.ring_weight else [1] * RING_COUNT
-        self.dead_zone = cfg.ring_weight == 2
+        ring = cfg.search_ring and cfg.ring_weight
+        self.signs = RING_SIGN.get(cfg.qam, RING_SIGN[0]) if ring else [1] * RING_COUNT
+        self.dead_zone = ring and cfg.ring_weight == 2
         self.shift = cfg.capture_shift
         self.total = 0j
         self.entries = np.zeros(SEARCH_N, dtype=complex)
@@ -730,7 +735,8 @@ def run_channel(t2, cfg, force=None):
         pend_mu = cfg.mu_trk if st.locked else cfg.mu_acq
         eps = arcsine_detector(zd, decision)
 
-        # Frozen loop and no lock detector while searching, seed at its age
+        # Capture while searching, and the seed at its age, which replaces
+        # the loop's integrator ahead of the lock detector when unlocked
         if searching:
             if capture_first <= st.age <= capture_last:
                 capture.add(z, st.age - capture_first)
@@ -740,21 +746,22 @@ def run_channel(t2, cfg, force=None):
             if st.age == seed_age:
                 integ = seed_angle(found[0])
                 search_log.append({"capture_end": k - SEARCH_L, "seed_symbol": k,
-                                   "bin": found[0], "margin_db": found[1]})
+                                   "bin": found[0], "margin_db": found[1], "applied": True})
             st.age = min(st.age + 1, AGE_MAX)
             declare = lock_now = False
         else:
-            seeding = searching and st.age == seed_age
             pi_form, kp, ki, pwr_stat = loop_form(cfg, st.tracking)
             inc = integ if cfg.loop_mode == LOOP_AUTO_GAIN1 else 0.0
             theta, integ = phase_loop(theta, integ, eps, pi_form, kp, ki, inc)
+            if searching and st.age == seed_age:
+                search_log.append({"capture_end": k - SEARCH_L, "seed_symbol": k,
+                                   "bin": found[0], "margin_db": found[1],
+                                   "applied": not st.locked})
+                if not st.locked:
+                    integ = seed_angle(found[0])
             trial_q = trial_powers(zd, cfg, 0.0 if pi_form else st.eps_mean)
             declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg,
                                               report, trial_q)
-            if seeding and not st.locked:
-                integ = seed_angle(found[0])
-                search_log.append({"capture_end": k - SEARCH_L, "seed_symbol": k,
-                                   "bin": found[0], "margin_db": found[1]})
         if declare:
             declares.append(k)
             if cfg.auto_reacq:

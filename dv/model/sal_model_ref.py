@@ -22,8 +22,8 @@ Writes five vector files into DIR for the SystemVerilog model check:
     eng_in.txt   engine stimulus, one record per line
                  G lock_var unlock_var lock_pwr unlock_pwr plateau_shift
                    sat_limit acq_timeout eq_hold plateau_arm
-                   plateau_horizon search_en search_start
-                                                       global settings
+                   plateau_horizon search_en search_ring
+                   search_start                        global settings
                  C qam mu_acq mu_trk leak ref_tap loop_mode loop_kp loop_ki
                    acq_kp acq_ki auto_reacq            commit for next symbol
                  I kind                                1 full, 2 reacquire
@@ -289,7 +289,7 @@ def rotate_by_phasor(point, cos, sin):
 
 
 # ============================================================================
-# Frequency search: ring-weighted fourth power, capture, FFT and peak
+# Frequency search: fourth power, capture, FFT and peak
 # ============================================================================
 SEARCH_N = 256
 SEARCH_D = 4
@@ -337,17 +337,18 @@ for _code, _text in RING_SIGN_TABLE.items():
     assert ring_scale(_code) == RING_K[_code], _code
 
 
-def fourth_power(z, code):
-    """Ring-weighted fourth power of the equalizer output."""
+def fourth_power(z, code, ring):
+    """Fourth power of the equalizer output, ring-weighted when ring is set
+    (SEARCH_RING)."""
     code = constellation(code)
     z_i, z_q = z
     square = (saturate(rshift_round(z_i * z_i - z_q * z_q, 13), 18),
               saturate(rshift_round(2 * z_i * z_q, 13), 18))
     fourth = (saturate(rshift_round(square[0] ** 2 - square[1] ** 2, 18), 16),
               saturate(rshift_round(2 * square[0] * square[1], 18), 16))
-    ring = min((((z_i * z_i + z_q * z_q) >> 12) * RING_K[code] + (1 << 18)) >> 20,
-               RING_COUNT - 1)
-    weight = RING_SIGN[code][ring]
+    index = min((((z_i * z_i + z_q * z_q) >> 12) * RING_K[code] + (1 << 18)) >> 20,
+                RING_COUNT - 1)
+    weight = RING_SIGN[code][index] if ring else 1
     return weight * fourth[0], weight * fourth[1]
 
 
@@ -480,7 +481,7 @@ class Engine:
         first, last, seed_age = search_window(glb)
         searching = (cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1) and glb["search_en"]
                      and st["age"] <= seed_age)
-        hold = st["age"] < glb["eq_hold"] or searching
+        hold = st["age"] < glb["eq_hold"]
         out["hold"] = int(hold)
         out["searching"] = int(searching)
 
@@ -530,39 +531,34 @@ class Engine:
         out["pi_loop"] = int(pi_loop)
         out["pwr_stat"] = int(pwr_stat)
         detector = eps * 256
-        if searching:
-            pass
-        elif pi_loop:
+        if pi_loop:
             new["integ"] = to_unsigned(st["integ"] + (detector >> ki), 24)
             new["theta"] = to_unsigned(theta + (detector >> kp) + new["integ"], 24)
         else:
             increment = st["integ"] if cfg["loop_mode"] == LOOP_AUTO_GAIN1 else 0
             new["theta"] = to_unsigned(theta + detector + increment, 24)
 
-        # Search capture and seed, or the lock detector
+        # Search capture and seed, then the lock detector, which adds its
+        # window mean to a seed applied on the same symbol
         out["capture_done"] = out["search_bin"] = out["seed_applied"] = 0
-        if searching:
-            if first <= st["age"] <= last:
-                self._capture(new, out, z, code, st["age"] - first)
-            if st["age"] == seed_age:
-                self._apply_seed(new, out)
-            new["age"] = min(new["age"] + 1, 4095)
-            out["window_end"] = out["window_pwr"] = out["window_flags"] = 0
-            out["armed"] = out["lock_now"] = out["declare"] = out["seeded"] = 0
-        else:
-            self._lock_detector(new, out, eps, error, trial, flag, pwr_stat, cfg, glb)
+        if searching and first <= st["age"] <= last:
+            self._capture(new, out, z, code, st["age"] - first, glb["search_ring"])
+        if searching and st["age"] == seed_age:
+            self._apply_seed(new, out, locked_in)
+        self._lock_detector(new, out, eps, error, trial, flag, pwr_stat, cfg, glb)
         out["lock"] = new["locked"]
         self.st = new
         for name in STATE_FIELDS:
             out[name] = new[name]
         return out
 
-    def _capture(self, new, out, z, code, offset):
-        """Adds the weighted fourth power to the capture sum, and forms an
-        entry every fourth symbol."""
-        value = fourth_power(z, code)
-        total = [to_signed(new["cap_sum_" + p] + value[k], 18) for k, p in enumerate("iq")]
+    def _capture(self, new, out, z, code, offset, ring):
+        """Adds the fourth power to the capture sum, and forms an entry every
+        fourth symbol from the sum at full precision."""
+        value = fourth_power(z, code, ring)
+        total = [new["cap_sum_" + p] + value[k] for k, p in enumerate("iq")]
         if offset % SEARCH_D < SEARCH_D - 1:
+            assert all(-(1 << 17) <= v < 1 << 17 for v in total), total
             new["cap_sum_i"], new["cap_sum_q"] = total
             return
         entry = tuple(saturate(rshift_round(v, CAPTURE_SHIFT), 8) for v in total)
@@ -576,14 +572,16 @@ class Engine:
             out["capture_done"] = 1
             out["search_bin"] = self.pending_bin
 
-    def _apply_seed(self, new, out):
+    def _apply_seed(self, new, out, locked):
+        """The peak bin is always kept, the seed replaces the loop's
+        integrator only on a channel unlocked at the start of the symbol."""
         if self.pending_bin is None:
-            new["integ"] = 0
             return
-        new["integ"] = search_seed(self.pending_bin)
-        new["search_seeded"] = 1
         new["seed_bin"] = self.pending_bin
-        out["seed_applied"] = 1
+        if not locked:
+            new["integ"] = search_seed(self.pending_bin)
+            new["search_seeded"] = 1
+            out["seed_applied"] = 1
 
     @staticmethod
     def _lock_detector(new, out, eps, error, trial, flag, pwr_stat, cfg, glb):
@@ -755,6 +753,7 @@ def random_thresholds(rng):
 
     # Searches short enough that several complete in a run
     glb.update(search_en=int(rng.random() < (0.5 if style == "plateau" else 0.85)),
+               search_ring=rng.randrange(2),
                search_start=rng.choice((0, 256, rng.randrange(0, 64), rng.randrange(0, 64),
                                         rng.randrange(0, 300), rng.randrange(0, 1024))))
     return glb, style
@@ -839,6 +838,15 @@ class SymbolSource:
         value_q = (point[1] * cos + point[0] * sin) * self.scale + rng.gauss(0.0, sigma)
         return (saturate(int(round(value_i)), 12), saturate(int(round(value_q)), 12))
 
+    def offset(self):
+        """Clean symbols turning by more per symbol than the gain-one loop
+        follows on the outer points, within the search's range."""
+        rng = self.rng
+        self.style = "clean"
+        self.rotation = rng.choice((-1, 1)) * rng.uniform(0.12, 0.19)
+        self.scale = rng.uniform(0.97, 1.03)
+        self.sigma = rng.choice((0.0, 2.0))
+
     def pair(self):
         levels, grid, _, corner, _ = CONSTELLATIONS[self.code]
         while True:
@@ -864,11 +872,28 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
     while index < count:
         glb, style = random_thresholds(rng)
         cfg = random_config(rng, code)
+        dense = constellation(code) >= 2
+        if index == 0 and dense:
+            # The dense constellations start with a search of AUTO_GAIN1,
+            # whose outer points the gain-one loop cannot follow at an offset
+            glb["search_en"] = 1
+            cfg["loop_mode"] = LOOP_AUTO_GAIN1
         searching = glb["search_en"] and cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1)
-        if searching and style != "lock" and rng.random() < 0.4:
-            # Lock soon after the seed, so that AUTO_GAIN1 locks on its increment
-            glb.update(lock_var=rng.randrange(1 << 16, 1 << 24),
-                       lock_pwr=rng.randrange(1 << 20, 1 << 28))
+        offset_run = searching and ((index == 0 and dense) or rng.random() < 0.4)
+        if offset_run:
+            # A carrier offset keeps the channel unlocked until the seed, and
+            # thresholds that a seeded loop meets let it lock after the seed
+            # without an earlier declaration
+            glb.update(lock_var=rng.randrange(1 << 11, 1 << 14),
+                       lock_pwr=rng.randrange(1 << 14, 1 << 16),
+                       unlock_var=(1 << 26) - 1, unlock_pwr=(1 << 30) - 1, sat_limit=65535,
+                       acq_timeout=255, plateau_arm=4095)
+            if rng.random() < 0.7:
+                glb["eq_hold"] = rng.randrange(search_window(glb)[2] - 256, 4096)
+            cfg["mu_acq"] = rng.randrange(12, 20)
+            if rng.random() < 0.7:
+                cfg["loop_mode"] = LOOP_AUTO_GAIN1
+            source.offset()
         write_line(stim, "G", [glb[k] for k in GLOBAL_FIELDS])
         write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
         write_line(stim, "I", [INIT_FULL])
@@ -879,23 +904,26 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
         else:
             length = rng.choice((300, 800, 2500, 5000))
         # Most searching segments run on past the seed far enough to lock
-        if searching and rng.random() < 0.6:
+        if searching and (offset_run or rng.random() < 0.6):
             length = max(length, search_window(glb)[2] + rng.choice((300, 800, 1500)))
-        end = min(count, index + length)
+        # An offset run keeps its mode, taps and phase to the seed and beyond,
+        # and may run past the constellation's share of symbols
+        end = index + length if offset_run else min(count, index + length)
+        events = 0.0 if offset_run else 1.0
         while index < end:
             if rng.random() < 1.0 / 800:
                 cfg = gains_only(rng, cfg)
                 write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
                 channel.pending_cfg = cfg
-            if rng.random() < 1.0 / 2500:
+            if rng.random() < events / 2500:
                 cfg = random_config(rng, code)
                 write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
                 channel.pending_cfg = cfg
-            if rng.random() < 1.0 / 4000:
+            if rng.random() < events / 4000:
                 kind = rng.choice((INIT_FULL, INIT_REACQ))
                 write_line(stim, "I", [kind])
                 channel.request_init(kind)
-            if rng.random() < 1.0 / 1500:
+            if rng.random() < events / 1500:
                 record = random_deposit(rng, channel)
                 values = [record[k] for k in ("at_pick", "write_phase", "theta", "integ",
                                               "write_taps")]
@@ -906,7 +934,7 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
                     channel.pending_deposit = record
                 else:
                     channel.engine.deposit(record)
-            if rng.random() < 1.0 / 400:
+            if not offset_run and rng.random() < 1.0 / 400:
                 source.restyle()
             older, newer = source.pair()
             write_line(stim, "S", [older[0], older[1], newer[0], newer[1]])
@@ -922,7 +950,7 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
 
 GLOBAL_FIELDS = ("lock_var", "unlock_var", "lock_pwr", "unlock_pwr", "plateau_shift",
                  "sat_limit", "acq_timeout", "eq_hold", "plateau_arm", "plateau_horizon",
-                 "search_en", "search_start")
+                 "search_en", "search_ring", "search_start")
 CONFIG_FIELDS = ("qam", "mu_acq", "mu_trk", "leak", "ref_tap", "loop_mode", "loop_kp",
                  "loop_ki", "acq_kp", "acq_ki", "auto_reacq")
 
@@ -942,7 +970,8 @@ RESET_CONFIG = dict(qam=1, mu_acq=15, mu_trk=16, leak=0, ref_tap=7, loop_mode=LO
                     loop_kp=4, loop_ki=10, acq_kp=1, acq_ki=7, auto_reacq=1)
 RESET_THRESHOLDS = dict(lock_var=10240, unlock_var=49152, lock_pwr=81920, unlock_pwr=524288,
                         plateau_shift=4, sat_limit=64, acq_timeout=64, eq_hold=256,
-                        plateau_arm=4095, plateau_horizon=4, search_en=1, search_start=256)
+                        plateau_arm=4095, plateau_horizon=4, search_en=1, search_ring=0,
+                        search_start=256)
 
 
 def write_front_vectors(rng, count, stim, expect, chain):

@@ -2,8 +2,8 @@
 // sal_search_model.svh: frequency search model, fourth power to seed
 // ============================================================================
 
-// Weighted fourth power of one symbol, one bit wider than FOURTH_W because a
-// ring of weight -1 negates -32768
+// Fourth power of one symbol, one bit wider than FOURTH_W because a ring of
+// weight -1 negates -32768
 typedef struct packed {
   logic signed [FOURTH_W:0] q;
   logic signed [FOURTH_W:0] i;
@@ -91,8 +91,9 @@ class sal_search_model;
     return int'(ring > RING_MAX ? RING_MAX : ring);
   endfunction
 
-  // Codes above 256-QAM take the 16-QAM constants.
-  static function search_fourth_t fourth_power(input cplx_t z, input qam_e qam);
+  // Codes above 256-QAM take the 16-QAM constants. Every weight is 1 unless
+  // ring is set (SEARCH_RING).
+  static function search_fourth_t fourth_power(input cplx_t z, input qam_e qam, input bit ring);
     int unsigned code;
     longint zi, zq, p_i, p_q, m, si, sq, fi, fq, w;
     search_fourth_t v;
@@ -108,7 +109,7 @@ class sal_search_model;
     fi = sat(round_sh(si * si - sq * sq, 18), 16);
     fq = sat(round_sh(2 * si * sq, 18), 16);
 
-    w = longint'(ring_weight(code, ring_index(m, code)));
+    w = ring ? longint'(ring_weight(code, ring_index(m, code))) : 1;
     v.i = (FOURTH_W + 1)'(w * fi);
     v.q = (FOURTH_W + 1)'(w * fq);
     return v;

@@ -110,7 +110,7 @@ module tb_sal_model;
       "seed_bin"
   };
 
-  localparam string COVER_NAMES[30] = '{
+  localparam string COVER_NAMES[31] = '{
       "declare",
       "locked",
       "saturation",
@@ -139,6 +139,7 @@ module tb_sal_model;
       "fast start",
       "search capture",
       "search seed",
+      "search seed locked",
       "search off",
       "gain1 increment lock"
   };
@@ -421,6 +422,8 @@ module tb_sal_model;
     tap_t                          readback     [   MODEL_TAPS];
     bit                            changing;
     bit                            was_locked;
+    bit                            was_seeded;
+    bit                            seed_symbol;
     bit                            was_tracking;
     bit                            window_end64;
     longint                        lag;
@@ -439,7 +442,7 @@ module tb_sal_model;
     ) == 1) begin
       case (kind)
         "G": begin
-          read_values(stim, kind, 12, values);
+          read_values(stim, kind, 13, values);
           glb.lock_var = 24'(values[0]);
           glb.unlock_var = 26'(values[1]);
           glb.lock_pwr = 28'(values[2]);
@@ -451,7 +454,8 @@ module tb_sal_model;
           glb.plateau_arm = AID_COUNT_W'(values[8]);
           glb.plateau_horizon = 3'(values[9]);
           glb.search_en = values[10] != 0;
-          glb.search_start = SEARCH_START_W'(values[11]);
+          glb.search_ring = values[11] != 0;
+          glb.search_start = SEARCH_START_W'(values[12]);
           channel.set_global(glb);
         end
         "C": begin
@@ -505,6 +509,9 @@ module tb_sal_model;
           older = '{i: T2_W'(values[0]), q: T2_W'(values[1])};
           newer = '{i: T2_W'(values[2]), q: T2_W'(values[3])};
           was_locked = channel.engine.st.locked;
+          was_seeded = channel.engine.st.seeded;
+          seed_symbol = longint'(channel.engine.st.age) == longint'(glb.search_start)
+              + longint'(SEARCH_SYMBOLS) - 1 + longint'(SEED_LATENCY);
           was_tracking = channel.engine.st.tracking;
           window_end64 = channel.engine.st.win_count[5:0] == 6'd63;
           lag = sext(64'(channel.engine.st.eps_mean), EPS_MEAN_W);
@@ -524,22 +531,29 @@ module tb_sal_model;
             end
           end
           // Gain-one form against the running sum of detector outputs and
-          // the fixed increment, and the frozen loop of a search
+          // the fixed increment, searching or not, and the seed of an
+          // unlocked channel only
           increment = channel.cfg.loop_mode == LOOP_AUTO_GAIN1 ? result.integ_before : '0;
-          if (result.searching && result.theta_after != result.theta_before) begin
-            note_error($sformatf("engine symbol %0d theta moves during the search", symbols));
-          end
-          if (!result.searching && !result.pi_loop && result.theta_after
+          if (!result.pi_loop && result.theta_after
               != PHASE_W'(result.theta_before + PHASE_W'(longint'(result.eps) * 256) + increment))
               begin
             note_error($sformatf("engine symbol %0d theta is not the running sum of eps", symbols));
           end
-          if (result.searching && !result.seed_applied
-              && result.state.integ != result.integ_before) begin
-            note_error($sformatf("engine symbol %0d integ moves during the search", symbols));
+          seed_symbol = seed_symbol && result.searching && result.init == INIT_NONE;
+          if (result.seed_applied && (!seed_symbol || was_locked)) begin
+            note_error($sformatf("engine symbol %0d seeds outside an unlocked seed symbol",
+                                 symbols));
+          end
+          if (result.seed_applied && !result.seeded
+              && result.state.integ != sal_search_model::seed(result.state.seed_bin)) begin
+            note_error($sformatf("engine symbol %0d integ is not the seed", symbols));
+          end
+          if (seed_symbol && was_locked && result.state.seeded != was_seeded) begin
+            note_error($sformatf("engine symbol %0d seeds a locked channel", symbols));
           end
           if (result.capture_done) seen["search capture"]++;
           if (result.seed_applied) seen["search seed"]++;
+          if (seed_symbol && was_locked) seen["search seed locked"]++;
           if (!glb.search_en && (channel.cfg.loop_mode == LOOP_AUTO
               || channel.cfg.loop_mode == LOOP_AUTO_GAIN1)) begin
             seen["search off"]++;
