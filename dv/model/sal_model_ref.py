@@ -754,7 +754,7 @@ def random_thresholds(rng):
                    plateau_horizon=rng.choice((1, 2, 2, 3, 4, rng.randrange(0, 8))))
 
     # Searches short enough that several complete in a run
-    glb.update(search_en=int(rng.random() < (0.5 if style == "plateau" else 0.85)),
+    glb.update(search_en=int(rng.random() < (0.25 if style == "plateau" else 0.5)),
                search_start=rng.choice((0, 256, rng.randrange(0, 64), rng.randrange(0, 64),
                                         rng.randrange(0, 300), rng.randrange(0, 1024))))
     return glb, style
@@ -824,6 +824,13 @@ class SymbolSource:
         self.scale = rng.uniform(0.7, 1.3)
         self.sigma = rng.choice((0.0, 2.0, 10.0, 40.0))
 
+    def steady(self, rotation, sigma):
+        """A clean constellation turning by rotation radians per symbol."""
+        self.style = "clean"
+        self.rotation = rotation
+        self.scale = 1.0
+        self.sigma = sigma
+
     def sample(self, point):
         rng = self.rng
         if self.style == "random":
@@ -855,57 +862,97 @@ def write_line(stream, kind, values):
     stream.write("%s %s\n" % (kind, " ".join(str(v) for v in values)))
 
 
+def write_deposit(stim, channel, record):
+    values = [record[k] for k in ("at_pick", "write_phase", "theta", "integ", "write_taps")]
+    if record["write_taps"]:
+        values.extend(v for tap in record["taps"] for v in tap)
+    write_line(stim, "D", values)
+    if record["at_pick"]:
+        channel.pending_deposit = record
+    else:
+        channel.engine.deposit(record)
+
+
+def search_segment(rng, code):
+    """Settings of a segment that searches in AUTO_GAIN1, locks on its first
+    two windows after the seed and is declared by the unlock rule."""
+    glb = dict(RESET_THRESHOLDS)
+    glb.update(lock_var=(1 << 24) - 1, unlock_var=0, unlock_pwr=(1 << 30) - 1,
+               sat_limit=65535, acq_timeout=255, eq_hold=rng.randrange(0, 300),
+               search_start=rng.randrange(0, 64))
+    cfg = random_config(rng, code)
+    cfg.update(loop_mode=LOOP_AUTO_GAIN1, auto_reacq=0)
+    return glb, cfg, search_window(glb)[2] + rng.choice((700, 900))
+
+
+def rotated_segment(rng, code, phase):
+    """Settings and phase deposit of a TRK segment whose constellation stands
+    72 degrees off the grid, with a loop and taps too slow to move it."""
+    glb = dict(RESET_THRESHOLDS)
+    glb.update(sat_limit=65535, acq_timeout=255, search_en=rng.randrange(2))
+    cfg = random_config(rng, code)
+    cfg.update(loop_mode=LOOP_TRK, loop_kp=15, loop_ki=31, mu_acq=31, mu_trk=31, leak=0,
+               auto_reacq=0)
+    turn = phase - rng.choice((-0.4, 0.4)) * math.pi
+    theta = to_unsigned(int(round(turn / (2 * math.pi) * (1 << 24))), 24)
+    deposit = dict(at_pick=1, write_phase=1, theta=theta, integ=0, write_taps=0)
+    return glb, cfg, deposit
+
+
 def write_engine_vectors(rng, count, code, channel, stim, expect):
     """Segments of random length, each with its own settings and a full
     initialization, long enough on some segments to reach lock and armed
-    plateau windows."""
+    plateau windows. The first segment searches and locks in AUTO_GAIN1 on a
+    turning constellation, and the second is declared by the rotated-grid
+    rule."""
     source = SymbolSource(rng, code)
     index = 0
+    segment = 0
     while index < count:
-        glb, style = random_thresholds(rng)
-        cfg = random_config(rng, code)
-        searching = glb["search_en"] and cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1)
-        if searching and style != "lock" and rng.random() < 0.4:
-            # Lock soon after the seed, so that AUTO_GAIN1 locks on its increment
-            glb.update(lock_var=rng.randrange(1 << 16, 1 << 24),
-                       lock_pwr=rng.randrange(1 << 20, 1 << 28))
+        deposit = None
+        if segment == 0:
+            glb, cfg, length = search_segment(rng, code)
+            source.steady(rng.choice((-1, 1)) * rng.uniform(0.005, 0.05), 2.0)
+        elif segment == 1:
+            source.steady(0.0, 0.0)
+            glb, cfg, deposit = rotated_segment(rng, code, source.phase)
+            length = 300
+        else:
+            glb, style = random_thresholds(rng)
+            cfg = random_config(rng, code)
+            if style == "plateau":
+                length = rng.choice((2500, 5000))
+            else:
+                length = rng.choice((300, 800, 2500, 5000))
+            # Some searching segments run on past the seed far enough to lock
+            if (glb["search_en"] and cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1)
+                    and rng.random() < 0.4):
+                length = max(length, search_window(glb)[2] + rng.choice((300, 800, 1500)))
         write_line(stim, "G", [glb[k] for k in GLOBAL_FIELDS])
         write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
         write_line(stim, "I", [INIT_FULL])
         channel.pending_cfg = cfg
         channel.request_init(INIT_FULL)
-        if style == "plateau":
-            length = rng.choice((2500, 5000))
-        else:
-            length = rng.choice((300, 800, 2500, 5000))
-        # Most searching segments run on past the seed far enough to lock
-        if searching and rng.random() < 0.6:
-            length = max(length, search_window(glb)[2] + rng.choice((300, 800, 1500)))
+        if deposit is not None:
+            write_deposit(stim, channel, deposit)
         end = min(count, index + length)
         while index < end:
             if rng.random() < 1.0 / 800:
                 cfg = gains_only(rng, cfg)
                 write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
                 channel.pending_cfg = cfg
-            if rng.random() < 1.0 / 2500:
+            # The first two segments keep their settings to the end
+            restart = segment > 1
+            if rng.random() < 1.0 / 2500 and restart:
                 cfg = random_config(rng, code)
                 write_line(stim, "C", [cfg[k] for k in CONFIG_FIELDS])
                 channel.pending_cfg = cfg
-            if rng.random() < 1.0 / 4000:
+            if rng.random() < 1.0 / 4000 and restart:
                 kind = rng.choice((INIT_FULL, INIT_REACQ))
                 write_line(stim, "I", [kind])
                 channel.request_init(kind)
             if rng.random() < 1.0 / 1500:
-                record = random_deposit(rng, channel)
-                values = [record[k] for k in ("at_pick", "write_phase", "theta", "integ",
-                                              "write_taps")]
-                if record["write_taps"]:
-                    values.extend(v for tap in record["taps"] for v in tap)
-                write_line(stim, "D", values)
-                if record["at_pick"]:
-                    channel.pending_deposit = record
-                else:
-                    channel.engine.deposit(record)
+                write_deposit(stim, channel, random_deposit(rng, channel))
             if rng.random() < 1.0 / 400:
                 source.restyle()
             older, newer = source.pair()
@@ -918,6 +965,7 @@ def write_engine_vectors(rng, count, code, channel, stim, expect):
                 fields.extend(sample)
             expect.write(" ".join(str(v) for v in fields) + "\n")
             index += 1
+        segment += 1
 
 
 GLOBAL_FIELDS = ("lock_var", "unlock_var", "lock_pwr", "unlock_pwr", "plateau_shift",
