@@ -535,8 +535,8 @@ class sal_engine_model;
     if (searching && age == seed_age) begin
       apply_seed(result, locked);
     end
-    lock_detector(result, eps, e_i, e_q, trial_pos, trial_neg,
-                  longint'(flag_i) + longint'(flag_q), clamped, pwr_stat, code, glb);
+    lock_detector(result, eps, e_i, e_q, trial_pos, trial_neg, longint'(flag_i) + longint'(flag_q),
+                  clamped, pwr_stat, code, glb);
 
     result.theta_after = st.theta;
     result.symbol.lock = st.locked;

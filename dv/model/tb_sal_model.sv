@@ -541,11 +541,12 @@ module tb_sal_model;
           end
           seed_symbol = seed_symbol && result.searching && result.init == INIT_NONE;
           if (result.seed_applied && (!seed_symbol || was_locked)) begin
-            note_error($sformatf("engine symbol %0d seeds outside an unlocked seed symbol",
-                                 symbols));
+            note_error($sformatf("engine symbol %0d seeds outside an unlocked seed symbol", symbols
+                       ));
           end
-          if (result.seed_applied && !result.seeded
-              && result.state.integ != sal_search_model::seed(result.state.seed_bin)) begin
+          if (result.seed_applied && !result.seeded && result.state.integ != sal_search_model::seed(
+                  result.state.seed_bin
+              )) begin
             note_error($sformatf("engine symbol %0d integ is not the seed", symbols));
           end
           if (seed_symbol && was_locked && result.state.seeded != was_seeded) begin
