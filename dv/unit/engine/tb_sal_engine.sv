@@ -36,7 +36,6 @@ module tb_sal_engine;
   localparam int unsigned SEARCH_START_MAX = 40;
   localparam int unsigned SEED_DISTANCE = SEARCH_SYMBOLS - 1 + SEED_LATENCY;
   localparam int unsigned WORD_SYMBOLS = SEARCH_D * CAPTURE_PER_WORD;
-  localparam bit SEARCH_ON = 1'b0;
   localparam real QUARTER_TURN = 3.14159265358979 / 2.0;
   localparam real TRIAL_ANGLE = 3.14159265358979 / 10.0;
   localparam int unsigned TOTAL_SLOTS = PHASE_SLOTS.sum();
@@ -139,8 +138,7 @@ module tb_sal_engine;
   slot_record      write_queue      [           $];
   global_cfg_t     glb;
 
-  // Search registers, static for the run
-  bit              search_on;
+  // Search start, static for the run
   int unsigned     search_start;
 
   // Source shape per channel
@@ -196,8 +194,8 @@ module tb_sal_engine;
   // rule as the only way to declare and keeps a channel with eps noise from
   // locking, 7 sets LOCK_PWR where a constellation turned by 18 degrees
   // passes on a trial grid and fails on the normal one, 8 lets a clean
-  // channel lock and keeps a noisy one from locking. The
-  // search registers are static, so every style keeps them. The equalizer hold
+  // channel lock and keeps a noisy one from locking. Every style keeps the
+  // search enabled from the run's start age. The equalizer hold
   // stays short where the rules must act within a phase of about a thousand
   // symbols per channel.
   function automatic global_cfg_t random_thresholds(input int kind);
@@ -291,7 +289,7 @@ module tb_sal_engine;
         value.plateau_horizon = 3'($urandom());
       end
     endcase
-    value.search_en = search_on;
+    value.search_en = 1'b1;
     value.search_start = SEARCH_START_W'(search_start);
     return value;
   endfunction
@@ -971,9 +969,8 @@ module tb_sal_engine;
       cfg = (cfg << 32) | sal_cfg_t'($urandom());
     end
     glb = cfg.glb;
-    search_on = SEARCH_ON;
     search_start = $urandom_range(SEARCH_START_MAX);
-    glb.search_en = search_on;
+    glb.search_en = 1'b1;
     glb.search_start = SEARCH_START_W'(search_start);
     seed_table = '0;
     small_mu_percent = 10;
@@ -1008,6 +1005,8 @@ module tb_sal_engine;
     // Phases: global thresholds change only while nothing is in flight
     for (int phase = 0; phase < PHASES; phase++) begin
       glb = random_thresholds(PHASE_THRESHOLDS[phase]);
+      // SEARCH_RING may change under a running capture here, which the
+      // carrier and the model both follow symbol by symbol
       glb.search_ring = phase == 0 ? 1'b0 : phase == PHASES - 1 ? 1'b1 : 1'($urandom_range(1));
       fill_percent = PHASE_FILL[phase];
       channel_limit = PHASE_CHANNELS[phase];
@@ -1148,16 +1147,14 @@ module tb_sal_engine;
         "auto tracking",
         "commit",
         "auto reacquire",
-        "back to back"
+        "back to back",
+        "capture plain",
+        "capture ring weights",
+        "capture last",
+        "seed unlocked",
+        "seed while locked",
+        "lock while searching"
     };
-    if (search_on) begin
-      required.push_back("capture plain");
-      required.push_back("capture ring weights");
-      required.push_back("capture last");
-      required.push_back("seed unlocked");
-      required.push_back("seed while locked");
-      required.push_back("lock while searching");
-    end
     foreach (required[k]) begin
       if (!hits.exists(required[k]) || hits[required[k]] == 0) begin
         $fatal(1, "FAIL: stimulus never reached %s", required[k]);
