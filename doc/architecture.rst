@@ -260,6 +260,14 @@ its own sample sequence. A pass whose generation is stale when it completes
 writes nothing and pushes nothing. Each channel's ``agc_count`` is compared with ``AGC_FAST_LEN`` beside its
 state, so the AGC stage only selects between two shifts.
 
+The number of channels the front end serves is set by its parameter
+``NUM_FE_CHANNELS``, which defaults to ``NUM_CHANNELS``, so the block always
+holds the full front end. A front end of fewer channels is built from the same
+RTL only to lay the unit out on its own, because the full unit is over the
+machine's limit. Its ports keep their sixteen-channel types, the channels
+above the parameter hold no state and are never picked, and their
+``t2_count`` reads zero. The layout flow builds it with four channels.
+
 5 Scheduler
 ===========
 

@@ -85,6 +85,18 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        engine with the other 42 taps and delay samples held at zero, filter
        responses and the write-backs of the six taps compared every cycle,
        with tap saturation
+   * - ``sal_fe_reduced``
+     - the four-channel front end of the layout flow against the full front
+       end with channels 4 to 15 disabled, every T/2 output and ``t2_count``
+       compared every cycle, with resets in mid-pass and random controls on
+       the channels the reduced build does not serve
+   * - ``sal_freq_search``
+     - the frequency search unit against the class model's FFT and peak:
+       random captures, a tone in every bin of both signs, full-scale
+       captures, equal-power ties, requests made stale while queued and in
+       service, and sixteen requests at once behind one in service, with
+       each request's time to its seed checked against 1,280 cycles per
+       request and against ``L``
    * - ``sal_scheduler``
      - eligibility, rate credits, round robin, in-flight exclusion, the
        eligible-to-issue wait and the backlogged turnaround
