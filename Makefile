@@ -588,10 +588,11 @@ $(BUILD_DIR)/top_quotas_full/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/
 # Random initial state in every test. Verilator's output is compiled file by
 # file, without grouping, so that a mutant build misses the cache only on the
 # files its change touches. Code that runs once, such as constructors and
-# initial values, is compiled without optimization.
+# initial values, is compiled without optimization, and so is each test
+# program's initial process (dv/top/sal_test_program.mk).
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall -j 4 --output-groups 0 --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 OBJCACHE=$(CCACHE)" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 OBJCACHE=$(CCACHE) -f $(CURDIR)/dv/top/sal_test_program.mk" \
   $(LINT_VLT)
 SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
