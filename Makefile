@@ -389,6 +389,12 @@ top_false_acq_ARGS := +test=false_acq +seed=13 +stim=$(BUILD_DIR)/stim/false_acq
 $(BUILD_DIR)/top_false_acq/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/false_acq/done FORCE
 	$(call top_traffic,top_false_acq,false_acq)
 
+TESTS += top_false_hiqam
+top_false_hiqam_ARGS := +test=false_hiqam +seed=26 +stim=$(BUILD_DIR)/stim/false_hiqam \
+  +out=$(BUILD_DIR)/top_false_hiqam +max_cycles=3000000
+$(BUILD_DIR)/top_false_hiqam/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/false_hiqam/done FORCE
+	$(call top_traffic,top_false_hiqam,false_hiqam)
+
 TESTS += top_mode_change
 top_mode_change_ARGS := +test=mode_change +seed=14 +stim=$(BUILD_DIR)/stim/mode_change \
   +out=$(BUILD_DIR)/top_mode_change
@@ -422,27 +428,70 @@ top_false_conv_ARGS := +test=false_conv +seed=23 +stim=$(BUILD_DIR)/stim/false_c
 $(BUILD_DIR)/top_false_conv/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/false_conv/done FORCE
 	$(call top_traffic,top_false_conv,false_conv)
 
+# Frequency-search tests. top_search_backlog compares every channel but the
+# one it reacquires with a solo run of its own case.
+TESTS += top_search_backlog
+top_search_backlog_ARGS := +test=search_backlog +seed=24 +stim=$(BUILD_DIR)/stim/search_backlog \
+  +out=$(BUILD_DIR)/top_search_backlog
+top_search_backlog_SOLO := $(filter-out 00,$(SOLO_CHANNELS))
+$(BUILD_DIR)/top_search_backlog/status: $(BUILD_DIR)/top_smoke/status \
+  $(BUILD_DIR)/stim/search_backlog/done FORCE
+	@mkdir -p $(@D)/solo
+	@echo FAIL > $@
+	@echo "[test] top_search_backlog"
+	@failed=0; \
+	if ! { $(call top_run,$(top_search_backlog_ARGS),$(@D)/run.log); }; then \
+	  tail -n 20 $(@D)/run.log; \
+	  failed=1; \
+	fi; \
+	for channel in $(top_search_backlog_SOLO); do \
+	  if ! { $(call top_run,+test=solo +seed=3 +solo=$$channel +stim=$(BUILD_DIR)/stim/search_backlog \
+	      +out=$(@D)/solo,$(@D)/solo/run_ch$$channel.log); }; then \
+	    echo "top_search_backlog: solo run of channel $$channel failed"; \
+	    tail -n 20 $(@D)/solo/run_ch$$channel.log; \
+	    failed=1; \
+	  elif ! cmp $(@D)/solo/out_solo_ch$$channel.txt $(@D)/out_search_backlog_ch$$channel.txt; then \
+	    failed=1; \
+	  fi; \
+	done; \
+	if [ $$failed -eq 0 ]; then echo PASS > $@; fi
+	@echo "[test] top_search_backlog: $$(cat $@)"
+
+TESTS += top_search_stale
+top_search_stale_ARGS := +test=search_stale +seed=25 +stim=$(BUILD_DIR)/stim/search_stale \
+  +out=$(BUILD_DIR)/top_search_stale +max_cycles=4000000
+$(BUILD_DIR)/top_search_stale/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/search_stale/done FORCE
+	$(call top_traffic,top_search_stale,search_stale)
+
 TESTS += top_paper
 top_paper_ARGS := +test=paper +seed=16 +stim=$(BUILD_DIR)/stim/paper +out=$(BUILD_DIR)/top_paper \
   +max_cycles=2000000
 $(BUILD_DIR)/top_paper/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/paper/done FORCE
 	$(call top_traffic,top_paper,paper)
 
-# The full acquisition set, outside continuous integration. A channel that
-# does not lock within 6,500 symbols is printed as a miss and does not fail
-# the target, which checks every symbol against the model.
-ACQUIRE_DIR = $(BUILD_DIR)/acquire
+# The full acquisition set and the seed sets beside it, outside continuous
+# integration. Every run must lock within 6,500 symbols, and every symbol is
+# checked against the model.
+ACQUIRE_DIR  = $(BUILD_DIR)/acquire
+ACQUIRE_SETS = acq16 $(basename $(notdir $(wildcard dv/tests/cases/acq16_b.json dv/tests/cases/acq16_c.json)))
 
-acquire: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq16/done
-	@mkdir -p $(ACQUIRE_DIR)
-	@if $(call top_run,+test=acquire16 +seed=15 +stim=$(BUILD_DIR)/stim/acq16 +out=$(ACQUIRE_DIR),$(ACQUIRE_DIR)/run.log); then \
-	  grep -E '^(MEASURE (ch[0-9]+ lock|lock|locked)|MISS)' $(ACQUIRE_DIR)/run.log; \
-	  echo "acquire: every symbol matches the model"; \
-	else \
-	  tail -n 20 $(ACQUIRE_DIR)/run.log; \
-	  echo "acquire: FAIL"; \
-	  exit 1; \
-	fi
+acquire: $(BUILD_DIR)/top_smoke/status $(foreach set,$(ACQUIRE_SETS),$(BUILD_DIR)/stim/$(set)/done)
+	@failed=0; \
+	for set in $(ACQUIRE_SETS); do \
+	  mkdir -p $(ACQUIRE_DIR)/$$set; \
+	  echo "acquire: $$set"; \
+	  if $(call top_run,+test=acquire16 +seed=15 +stim=$(BUILD_DIR)/stim/$$set \
+	      +out=$(ACQUIRE_DIR)/$$set,$(ACQUIRE_DIR)/run_$$set.log); then \
+	    grep -E '^(MEASURE (ch[0-9]+ lock|lock|locked)|MISS)' $(ACQUIRE_DIR)/run_$$set.log; \
+	    echo "acquire: $$set: every run locked, every symbol matches the model"; \
+	  else \
+	    grep -E '^(MEASURE (ch[0-9]+ lock|lock|locked)|MISS|ACQFAIL|MISMATCH)' $(ACQUIRE_DIR)/run_$$set.log; \
+	    tail -n 3 $(ACQUIRE_DIR)/run_$$set.log; \
+	    echo "acquire: $$set: FAIL"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 # Post-lock symbol error rate at three SNR points, sixteen channels at once,
 # outside continuous integration. The same stimulus runs through the
@@ -506,14 +555,14 @@ paper: $(if $(PAPER_READY),,$(BUILD_DIR)/top_paper/status) $(BUILD_DIR)/stim/pap
 	@echo "paper: one-step comparison"
 	@$(PAPER_FLOAT) --one-step $(PAPER_TRACE)
 
-# Capture edge at 8 Msym/s in ACQ and in AUTO, and acquisition of 16- to
-# 256-QAM, outside continuous integration. Every symbol is checked against
+# Capture edge at 8 Msym/s in ACQ, AUTO and AUTO_GAIN1, and acquisition of
+# 16- to 256-QAM, outside continuous integration. Every symbol is checked against
 # the model, and OUTCOME lines give each channel's offset, mode and locks.
 EDGE_DIR = $(BUILD_DIR)/edge
 QAM_DIR  = $(BUILD_DIR)/qam
 
 edge: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_edge8/done
-	@for mode in acq auto; do \
+	@for mode in acq auto auto_gain1; do \
 	  mkdir -p $(EDGE_DIR)/$$mode; \
 	  if ! { $(call top_run,+test=edge +seed=18 +loop=$$mode +stim=$(BUILD_DIR)/stim/acq_edge8 \
 	      +out=$(EDGE_DIR)/$$mode,$(EDGE_DIR)/run_$$mode.log); }; then \
@@ -525,11 +574,26 @@ edge: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_edge8/done
 	done
 	@echo "edge: every symbol matches the model"
 
-# The documents' echo channel first, then the weakened echoes of acq_qam_mild,
-# then the per-channel settings of acq_qam_set
+# The other-constellation set of qam_set first, where each channel must
+# lock within its budget with no plateau or timeout restart before it, then
+# the documents' echo channel, the weakened echoes of acq_qam_mild and the
+# per-channel settings of acq_qam_set, which are reported only
+QAM_SET   = $(basename $(notdir $(wildcard dv/tests/cases/qam_set.json)))
 QAM_CASES = acq_qam acq_qam_mild acq_qam_set
 
-qam: $(BUILD_DIR)/top_smoke/status $(foreach case,$(QAM_CASES),$(BUILD_DIR)/stim/$(case)/done)
+qam: $(BUILD_DIR)/top_smoke/status $(foreach case,$(QAM_SET) $(QAM_CASES),$(BUILD_DIR)/stim/$(case)/done)
+	@[ -n "$(QAM_SET)" ] || { echo "qam: no dv/tests/cases/qam_set.json"; exit 1; }
+	@mkdir -p $(QAM_DIR)/qam_set
+	@if $(call top_run,+test=qam_set +seed=19 +stim=$(BUILD_DIR)/stim/qam_set +out=$(QAM_DIR)/qam_set \
+	    +max_cycles=4000000,$(QAM_DIR)/run_qam_set.log); then \
+	  grep -E '^(OUTCOME|MEASURE ch[0-9]+ declaration)' $(QAM_DIR)/run_qam_set.log; \
+	  echo "qam: qam_set: every channel locked within its budget"; \
+	else \
+	  grep -E '^(OUTCOME|MEASURE ch[0-9]+ declaration|ACQFAIL|MISMATCH)' $(QAM_DIR)/run_qam_set.log; \
+	  tail -n 3 $(QAM_DIR)/run_qam_set.log; \
+	  echo "qam: qam_set FAIL"; \
+	  exit 1; \
+	fi
 	@for case in $(QAM_CASES); do \
 	  mkdir -p $(QAM_DIR)/$$case; \
 	  if ! { $(call top_run,+test=qam +seed=19 +stim=$(BUILD_DIR)/stim/$$case \

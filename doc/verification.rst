@@ -153,9 +153,10 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        after it, a held sample and an APB write in the first accepting cycle,
        a credit restart, and every later symbol checked against a fresh model
    * - ``top_acquire``
-     - eight channels of the acquisition set from the reset configuration,
-       every symbol checked, lock times measured; at least four must lock
-       within 6,500 symbols
+     - eight channels of the acquisition set from the reset configuration
+       (offsets of both signs up to 130 kHz, timing offsets), every symbol
+       checked; every channel must lock within 6,500 symbols and ``SEED``
+       must match the model. The streams stop once every channel has locked
    * - ``top_false_lock``
      - a locked channel whose input turns to noise or to 16-QAM is declared
        within 2,000 symbols; a locked channel given a 72-degree taps state
@@ -164,11 +165,13 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        declared locked and unlocked and ``CNT_SAT`` matches the model; the
        bystanders are identical to their solo runs
    * - ``top_false_acq``
-     - a 72-degree taps state at symbol 1,000 of acquisition, in AUTO and
-       AUTO_GAIN1, declared or back on the grid within 2,000 symbols and
-       never shown locked off the grid (fails, see the README)
+     - a 72-degree taps state at symbol 1,000 of acquisition, before the
+       equalizer converges, in AUTO and AUTO_GAIN1: no 256-symbol window
+       shown locked sits off the grid, and every channel locks on the grid
+       within 6,500 symbols
    * - ``top_mode_change``
-     - every pair of loop modes committed on a locked channel gives exactly
+     - every pair of loop modes committed on a locked channel, at 0 Hz and at
+       plus and minus 130 kHz, gives exactly
        one reacquire and no declaration before the channel locks again, a
        constellation change reacquires, and a commit of rate, step sizes or
        gains alone applies with no reacquire; a relock may be declared, and
@@ -190,7 +193,8 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        and that lock must hold for 2,000 symbols with no declaration and sit
        on the grid as in ``top_mode_change`` (fails, see the README)
    * - ``top_acq_lag72``
-     - ACQ, echo-free 32-QAM at 100 to 130 kHz and 30 to 40 dB; a 72-degree
+     - ACQ, echo-free 32-QAM at 60 to 100 kHz (the gain-one loop's operating
+       range at 5 Msym/s) and 30 to 40 dB; a 72-degree
        taps state forced once the channel has shown lock for 512 symbols
        must be declared within 2,000 symbols (fails, see the README)
    * - ``top_false_conv``
@@ -199,6 +203,25 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        power; a 72-degree taps state forced at symbol 2,500 must be declared
        or back on the grid within 2,000 symbols as in ``top_false_lock``,
        and no channel may lock or be declared before it
+   * - ``top_false_hiqam``
+     - 64- and 256-QAM, echo-free at 30 dB: a 72-degree taps state after
+       lock in AUTO and AUTO_GAIN1, and tap saturation, each declared within
+       2,000 symbols
+   * - ``top_search_backlog``
+     - sixteen channels whose captures end in sixteen consecutive slots, the
+       last a backlogged 8 Msym/s channel running ahead on its samples, and
+       the first reacquired while its request is in service: every symbol
+       matches the model, which applies each seed exactly at ``S + L``,
+       ``SEED`` matches the model, and channels 1 to 15 are identical to
+       solo runs of their case
+   * - ``top_search_stale``
+     - enable, per-channel reset, ``REACQ`` and committed changes of loop
+       mode and constellation, each landed during a capture, while the
+       request is queued behind other channels' requests and while it is in
+       service: every symbol matches the model, ``SEED`` matches it, and
+       every channel locks within 6,500 symbols of its last initialization.
+       A declaration cannot land on a search, because a searching symbol
+       runs no lock detector
    * - ``top_paper``
      - ACQ mode for 20,000 symbols: every output symbol matches the model, and
        the model's phase accumulator equals the running sum of its detector
@@ -296,7 +319,9 @@ Every symbol of their top-level runs is checked against the model.
    * - ``make acquire``
      - the sixteen channels of ``acq16`` at once (the documents' channel at
        offsets from -130 to +130 kHz, each with its own seed, start phase and
-       timing offset), lock time per channel, worst and median
+       timing offset), then the seed sets ``acq16_b`` and ``acq16_c`` where
+       present: every run must lock within 6,500 symbols, lock time per
+       channel, worst and median
    * - ``make ser``
      - sixteen locked channels with independent seeds at 15, 16 and 17 dB,
        about 210,000 symbols per point after lock, and the SNR at SER 1e-3 by
@@ -311,9 +336,12 @@ Every symbol of their top-level runs is checked against the model.
    * - ``make edge``
      - eight channels at 8 Msym/s, at +-215 and +-230 kHz around the capture
        bound of pi/18 times the rate, with and without the documents' echoes,
-       in ``AUTO`` and ``ACQ``: the outcome of each run
+       in ``AUTO``, ``AUTO_GAIN1`` and ``ACQ``: the outcome of each run
    * - ``make qam``
-     - the other constellations: ``acq_qam`` on the documents' channel,
+     - the other-constellation set ``qam_set``, where every channel must lock
+       within 6,500 symbols (16- to 64-QAM) or 13,000 symbols (128- and
+       256-QAM) with no plateau or timeout declaration before its lock, and
+       declarations are counted; then, reported only, ``acq_qam`` on the documents' channel,
        ``acq_qam_mild`` with the echoes weakened or removed, and
        ``acq_qam_set`` with the channel settings of each case file: lock per
        channel

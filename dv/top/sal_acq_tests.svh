@@ -13,7 +13,6 @@
 // Limits
 // ==========================================================================
 localparam longint unsigned ACQ_LOCK_LIMIT = 6500;
-localparam int unsigned ACQ_SHORT_LOCKS = 4;
 localparam longint unsigned DECLARE_LIMIT = 2000;
 localparam longint unsigned LOCK_SETTLE = 512;
 localparam longint unsigned FORCE_SYMBOL = 1000;
@@ -85,7 +84,7 @@ end
 
 function automatic bit acq_is_test();
   return test_name inside {"acquire", "acquire16", "false_lock", "false_acq", "mode_change", "paper", "ser",
-                       "edge", "qam"} || lock_is_test();
+                       "edge", "qam", "qam_set", "false_hiqam"} || lock_is_test() || search_is_test();
 endfunction
 
 function automatic bit acq_profile();
@@ -99,7 +98,10 @@ function automatic bit acq_profile();
     "ser": case_name = "ser16";
     "edge": case_name = "acq_edge8";
     "qam": case_name = "acq_qam";
-    "noise_hiqam", "declare_gain1", "acq_lag72", "false_conv": case_name = test_name;
+    "qam_set": case_name = "qam_set";
+    "false_hiqam": case_name = "false_hiqam";
+    "noise_hiqam", "declare_gain1", "acq_lag72", "false_conv", "search_backlog", "search_stale":
+    case_name = test_name;
     default: return 1'b0;
   endcase
   sink.consume_percent = 25;
@@ -188,7 +190,16 @@ function automatic void acq_configure();
       end
     end
     "mode_change": acq_mode_plan();
+    "false_hiqam": begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (stim[c] != null) begin
+          acq_role[c] = c % 3 == 2 ? ROLE_SAT_LOCKED : ROLE_ROTATE_LOCKED;
+          acq_start_mode[c] = c % 3 == 1 ? LOOP_AUTO_GAIN1 : LOOP_AUTO;
+        end
+      end
+    end
     "noise_hiqam", "declare_gain1", "acq_lag72", "false_conv": lock_configure();
+    "search_backlog", "search_stale": search_configure();
     "edge": begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         acq_start_mode[c] = acq_edge_mode();
@@ -217,9 +228,9 @@ function automatic void acq_configure();
   end
 endfunction
 
-// Every ordered pair of loop modes at 0 Hz along four paths, AUTO to each
-// other mode at plus and minus 130 kHz, then a constellation, rate, step
-// size and gain commit on four more channels at 0 Hz
+// Every ordered pair of loop modes along four paths, at 0 Hz on channels 0
+// to 3, +130 kHz on 4 to 7 and -130 kHz on 8 to 11, then a constellation,
+// rate, step size and gain commit on four more channels at 0 Hz
 function automatic void acq_mode_plan();
   loop_mode_e paths[4][4] = '{
       '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO_GAIN1},
@@ -227,23 +238,17 @@ function automatic void acq_mode_plan();
       '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_TRK},
       '{LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_TRK, LOOP_ACQ}
   };
-  loop_mode_e targets[3] = '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO_GAIN1};
-  for (int unsigned p = 0; p < 4; p++) begin
-    acq_role[p] = ROLE_MODE_PATH;
-    acq_start_mode[p] = paths[p][0];
+  for (int unsigned c = 0; c < 12; c++) begin
+    acq_role[c] = ROLE_MODE_PATH;
+    acq_start_mode[c] = paths[c%4][0];
     for (int unsigned k = 1; k < 4; k++) begin
-      acq_path[p].push_back(paths[p][k]);
+      acq_path[c].push_back(paths[c%4][k]);
     end
   end
-  for (int unsigned k = 0; k < 6; k++) begin
-    acq_role[4+k] = ROLE_MODE_PATH;
-    acq_start_mode[4+k] = LOOP_AUTO;
-    acq_path[4+k].push_back(targets[k%3]);
-  end
-  acq_role[10] = ROLE_QAM_COMMIT;
-  acq_role[11] = ROLE_RATE_COMMIT;
-  acq_role[12] = ROLE_MU_COMMIT;
-  acq_role[13] = ROLE_GAIN_COMMIT;
+  acq_role[12] = ROLE_QAM_COMMIT;
+  acq_role[13] = ROLE_RATE_COMMIT;
+  acq_role[14] = ROLE_MU_COMMIT;
+  acq_role[15] = ROLE_GAIN_COMMIT;
 endfunction
 
 // ==========================================================================
@@ -684,14 +689,28 @@ task automatic acq_finish();
   print_measurements();
 endtask
 
+// Every channel must lock within ACQ_LOCK_LIMIT symbols. The streams stop
+// once every channel has shown lock, since nothing later is measured.
 task automatic test_acquire();
   int unsigned locked;
   longint worst;
   longint median;
   int unsigned channels;
+  bit unlocked;
 
   acq_start();
+  do begin
+    @(tick);
+    unlocked = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (stim[c] != null && acq_first_lock[c] < 0) begin
+        unlocked = 1'b1;
+      end
+    end
+  end while (unlocked && !source.done());
+  search_stop_sources();
   acq_finish();
+  search_check_seed_registers();
   acq_print_locks(locked, worst, median);
   channels = 0;
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -704,17 +723,12 @@ task automatic test_acquire();
   end else begin
     $display("MEASURE lock_symbol_median %0d", median);
   end
-  if (test_name == "acquire" && locked < ACQ_SHORT_LOCKS) begin
-    acq_fail($sformatf(
-             "only %0d channels locked within %0d symbols, %0d needed",
-             locked,
-             ACQ_LOCK_LIMIT,
-             ACQ_SHORT_LOCKS
-             ));
-  end
-  if (test_name == "acquire16" && locked < channels) begin
+  if (locked < channels) begin
     $display("MISS %0d of %0d channels did not lock within %0d symbols", channels - locked,
              channels, ACQ_LOCK_LIMIT);
+    acq_fail($sformatf(
+             "only %0d of %0d channels locked within %0d symbols", locked, channels, ACQ_LOCK_LIMIT
+             ));
   end
 endtask
 
@@ -845,6 +859,78 @@ function automatic void acq_check_declared(input int unsigned channel);
   end
 endfunction
 
+// 64- and 256-QAM: a 72-degree taps state and tap saturation on a locked
+// channel must be declared within DECLARE_LIMIT symbols. The streams stop
+// once every event has been resolved.
+task automatic test_false_hiqam();
+  bit done[NUM_CHANNELS];
+  bit pending;
+  bit unlocked;
+  longint unsigned index;
+  longint unsigned applied;
+  logic [31:0] cfg1;
+
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    done[c] = !(acq_role[c] inside {ROLE_ROTATE_LOCKED, ROLE_SAT_LOCKED});
+  end
+  acq_start();
+  do begin
+    @(tick);
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (done[c]) begin
+        continue;
+      end
+      pending = 1'b1;
+      if (!source.remaining(c)) begin
+        acq_fail($sformatf("channel %0d (%0d-QAM, %s) never held lock for %0d symbols", c,
+                           stim[c].constellation, acq_role[c].name(), LOCK_SETTLE));
+        done[c] = 1'b1;
+        continue;
+      end
+      if (!acq_settled(c)) begin
+        continue;
+      end
+      if (acq_role[c] == ROLE_ROTATE_LOCKED) begin
+        acq_deposit_rotation(c, index);
+        acq_onset[c] = longint'(index);
+      end else begin
+        cfg1 = stim[c].cfg1;
+        cfg1[12:8] = MU_DIVERGE;
+        acq_commit(c, stim[c].cfg0, cfg1, stim[c].cfg2, applied);
+        acq_onset[c] = longint'(applied);
+        $display("COMMIT channel %0d mu_trk %0d at symbol %0d", c, MU_DIVERGE, applied);
+      end
+      done[c] = 1'b1;
+    end
+  end while (pending);
+
+  // Until each event is declared or its limit has passed
+  do begin
+    @(tick);
+    unlocked = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (acq_onset[c] >= 0 && acq_beats[c] <= 64'(acq_onset[c]) + DECLARE_LIMIT + 64) begin
+        unlocked = 1'b1;
+      end
+    end
+  end while (unlocked && !source.done());
+  search_stop_sources();
+  acq_finish();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (acq_role[c] inside {ROLE_ROTATE_LOCKED, ROLE_SAT_LOCKED}) begin
+      $display("OUTCOME ch%02d qam %0d %s %s first_lock %0d onset %0d declarations at%s", c,
+               stim[c].constellation, acq_start_mode[c].name(), acq_role[c].name(),
+               acq_first_lock[c], acq_onset[c], acq_declare_list(c));
+      acq_check_declared(c);
+    end
+  end
+endtask
+
+// A 72-degree taps state at symbol FORCE_SYMBOL, before the equalizer has
+// converged, must never be shown locked off the grid, and the channel must
+// lock on the grid within ACQ_LOCK_LIMIT symbols. The streams stop once
+// every channel has held lock for LOCK_SETTLE symbols after the state.
 task automatic test_false_acq();
   bit done[NUM_CHANNELS];
   bit pending;
@@ -876,15 +962,61 @@ task automatic test_false_acq();
       end
     end
   end while (pending);
+  do begin
+    @(tick);
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (acq_role[c] == ROLE_ROTATE_ACQ && !acq_settled(c)) begin
+        pending = 1'b1;
+      end
+    end
+  end while (pending && !source.done());
+  search_stop_sources();
   acq_finish();
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (acq_role[c] == ROLE_ROTATE_ACQ) begin
       $display("OUTCOME channel %0d %s: forced at %0d, first lock %0d, declarations at %s", c,
                acq_start_mode[c].name(), acq_onset[c], acq_first_lock[c], acq_declare_list(c));
-      acq_check_rotation(c);
+      if (acq_first_lock[c] < 0 || acq_first_lock[c] > longint'(ACQ_LOCK_LIMIT)) begin
+        acq_fail($sformatf("channel %0d: first lock %0d, within %0d symbols required", c,
+                           acq_first_lock[c], ACQ_LOCK_LIMIT));
+      end
+      acq_check_locked_on_grid(c, 64'(acq_onset[c]));
     end
   end
 endtask
+
+// Every 256-symbol window from symbol from on that shows lock must sit on
+// the grid
+function automatic void acq_check_locked_on_grid(input int unsigned channel,
+                                                 input longint unsigned from);
+  real degrees;
+  real strength;
+  bit shown;
+  int unsigned judged;
+  judged = 0;
+  foreach (board.trace[channel][k]) begin
+    if (64'(k) < from + 255 || !board.trace[channel][k].window_end) begin
+      continue;
+    end
+    shown = 1'b0;
+    for (int j = k - 255; j <= k; j++) begin
+      shown |= board.trace[channel][j].symbol.lock;
+    end
+    if (!shown) begin
+      continue;
+    end
+    judged++;
+    acq_window_rotation(channel, 64'(k), degrees, strength);
+    $display("WINDOW ch%02d end %0d rotation %0.1f off_grid %0.1f strength %0.2f lock shown", channel,
+             k, degrees, acq_off_grid(degrees), strength);
+    if (acq_magnitude(acq_off_grid(degrees)) > ROTATION_TOLERANCE) begin
+      acq_fail($sformatf("channel %0d shows lock in the window ending at symbol %0d, %0.1f degrees off the grid",
+                         channel, k, acq_off_grid(degrees)));
+    end
+  end
+  $display("MEASURE ch%02d locked_windows_judged %0d", channel, judged);
+endfunction
 
 function automatic string acq_declare_list(input int unsigned channel);
   string text;
@@ -972,6 +1104,19 @@ task automatic test_mode_change();
       end
     end
   end while (pending);
+
+  // Until every channel has held lock since its last commit
+  do begin
+    @(tick);
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (acq_commit_at[c].size() != 0
+          && !(acq_settled(c) && acq_lock_since[c] > acq_commit_at[c][acq_commit_at[c].size()-1])) begin
+        pending = 1'b1;
+      end
+    end
+  end while (pending && !source.done());
+  search_stop_sources();
   acq_finish();
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -1320,18 +1465,19 @@ endtask
 // ==========================================================================
 // Capture edge and other constellations
 // ==========================================================================
-// The capture-edge case runs once per loop mode, chosen with +loop=acq or
-// +loop=auto, because its eight 8 Msym/s channels twice over would exceed
-// the admission cap.
+// The capture-edge case runs once per loop mode, chosen with +loop=acq,
+// +loop=auto or +loop=auto_gain1, because its eight 8 Msym/s channels twice
+// over would exceed the admission cap.
 function automatic loop_mode_e acq_edge_mode();
   string mode;
   if (!$value$plusargs("loop=%s", mode)) begin
     mode = "auto";
   end
   case (mode)
-    "acq":   return LOOP_ACQ;
-    "auto":  return LOOP_AUTO;
-    default: fail($sformatf("+loop=%s, acq or auto expected", mode));
+    "acq":        return LOOP_ACQ;
+    "auto":       return LOOP_AUTO;
+    "auto_gain1": return LOOP_AUTO_GAIN1;
+    default:      fail($sformatf("+loop=%s, acq, auto or auto_gain1 expected", mode));
   endcase
   return LOOP_AUTO;
 endfunction
@@ -1353,6 +1499,59 @@ task automatic test_acq_outcome();
   end
 endtask
 
+// Lock budget of a constellation: 16- to 64-QAM within ACQ_LOCK_LIMIT
+// symbols, 128- and 256-QAM within twice that
+function automatic longint unsigned acq_qam_budget(input int unsigned constellation);
+  return constellation > 64 ? 2 * ACQ_LOCK_LIMIT : ACQ_LOCK_LIMIT;
+endfunction
+
+// Every channel must lock within its budget, and no plateau or timeout
+// declaration may restart it before that lock. Declarations are counted.
+task automatic test_qam_set();
+  bit unlocked;
+  longint declared;
+  longint unsigned early;
+  string rule;
+
+  acq_start();
+  do begin
+    @(tick);
+    unlocked = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (stim[c] != null && acq_first_lock[c] < 0) begin
+        unlocked = 1'b1;
+      end
+    end
+  end while (unlocked && !source.done());
+  search_stop_sources();
+  acq_finish();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    early = 0;
+    declared = acq_next_declare(c, 0);
+    while (declared >= 0 && (acq_first_lock[c] < 0 || declared < acq_first_lock[c])) begin
+      early++;
+      rule = lock_rule(c, 64'(declared));
+      $display("MEASURE ch%02d declaration before lock at %0d by %s", c, declared, rule);
+      if (rule inside {"plateau", "saturation_or_timeout"}) begin
+        acq_fail($sformatf("channel %0d (%0d-QAM) restarted at symbol %0d by %s", c,
+                           stim[c].constellation, declared, rule));
+      end
+      declared = acq_next_declare(c, 64'(declared) + 1);
+    end
+    $display(
+        "OUTCOME ch%02d qam %0d cfo_hz %s first_lock %0d budget %0d declarations %0d before_lock %0d",
+        c, stim[c].constellation, acq_header(c, "cfo_hz"), acq_first_lock[c],
+        acq_qam_budget(stim[c].constellation), acq_declares(c), early);
+    if (acq_first_lock[c] < 0 || acq_first_lock[c] > longint'(acq_qam_budget(stim[c].constellation))) begin
+      acq_fail($sformatf("channel %0d (%0d-QAM) did not lock within %0d symbols", c,
+                         stim[c].constellation, acq_qam_budget(stim[c].constellation)));
+    end
+  end
+endtask
+
 task automatic acq_test(output bit handled);
   handled = 1'b1;
   case (test_name)
@@ -1363,6 +1562,8 @@ task automatic acq_test(output bit handled);
     "paper": test_paper();
     "ser": test_ser();
     "edge", "qam": test_acq_outcome();
+    "qam_set": test_qam_set();
+    "false_hiqam": test_false_hiqam();
     default: lock_test(handled);
   endcase
   if (handled && acq_failures != 0) begin

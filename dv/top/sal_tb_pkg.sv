@@ -21,6 +21,7 @@ package sal_tb_pkg;
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_ENABLE = 12'h004;
   localparam logic [11:0] REG_CHAN_RESET = 12'h008;
+  localparam logic [11:0] REG_REACQ = 12'h00C;
   localparam logic [11:0] REG_COMMIT = 12'h010;
   localparam logic [11:0] REG_PENDING = 12'h014;
   localparam logic [11:0] REG_LOCK = 12'h018;
@@ -31,7 +32,10 @@ package sal_tb_pkg;
   localparam logic [11:0] REG_ADMIT_ERR = 12'h02C;
   localparam logic [11:0] REG_PART_ERR = 12'h030;
   localparam logic [11:0] REG_DECLARED = 12'h034;
+  localparam logic [11:0] REG_LOCK_MISC = 12'h054;
+  localparam logic [11:0] REG_SEARCH = 12'h068;
   localparam logic [11:0] REG_SYMBOLS = 12'h500;
+  localparam logic [11:0] REG_SEED = 12'h580;
   localparam logic [11:0] REG_APPLIED = 12'h504;
   localparam logic [11:0] REG_CHAN_BASE = 12'h100;
   localparam logic [11:0] REG_CHAN_STRIDE = 12'h040;
@@ -74,6 +78,10 @@ package sal_tb_pkg;
 
   function automatic logic [11:0] applied_reg(input int unsigned channel);
     return REG_APPLIED + 12'(channel) * 12'd8;
+  endfunction
+
+  function automatic logic [11:0] seed_reg(input int unsigned channel);
+    return REG_SEED + 12'(channel) * 12'd4;
   endfunction
 
   // Shadow register words to the configuration the channel applies
@@ -253,7 +261,9 @@ package sal_tb_pkg;
   // Every channel is paced at twice its symbol rate by a 32-bit fractional
   // accumulator. Due samples are merged one per cycle in round-robin order,
   // and a presented beat is held until the block accepts it. A test can force
-  // the next beat to one channel, taking its sample early if none is due.
+  // the next beat to one channel, taking its sample early if none is due. A
+  // channel's samples from its limit on are held back, and a burst makes a
+  // number of samples due at once.
   class sal_source;
 
     sal_stim_channel stim[NUM_CHANNELS];
@@ -262,6 +272,8 @@ package sal_tb_pkg;
     int unsigned due[NUM_CHANNELS];
     int unsigned early[NUM_CHANNELS];
     int unsigned next_sample[NUM_CHANNELS];
+    int unsigned limit[NUM_CHANNELS];
+    int unsigned taken[NUM_CHANNELS];
     int unsigned pointer;
     bit running;
     int forced;
@@ -288,6 +300,8 @@ package sal_tb_pkg;
       due[c] = 0;
       early[c] = 0;
       next_sample[c] = 0;
+      limit[c] = '1;
+      taken[c] = 0;
     endfunction
 
     // Paces the channel at twice a new symbol rate from now on
@@ -303,6 +317,23 @@ package sal_tb_pkg;
       return stim[channel] != null && next_sample[channel] < stim[channel].samples.size();
     endfunction
 
+    function bit open(input int unsigned channel);
+      return remaining(channel) && next_sample[channel] < limit[channel];
+    endfunction
+
+    // Holds the channel's samples from index first on
+    function void hold_from(input int unsigned channel, input int unsigned first);
+      limit[channel] = first;
+    endfunction
+
+    // Lifts the hold and makes the samples up to index last due at once
+    function void burst_to(input int unsigned channel, input int unsigned last);
+      limit[channel] = '1;
+      if (last > next_sample[channel] + due[channel]) begin
+        due[channel] = last - next_sample[channel];
+      end
+    endfunction
+
     function void start();
       running = 1'b1;
     endfunction
@@ -312,7 +343,8 @@ package sal_tb_pkg;
         return;
       end
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        if (stim[c] != null && next_sample[c] + due[c] < stim[c].samples.size()) begin
+        if (stim[c] != null && next_sample[c] + due[c] < stim[c].samples.size()
+            && next_sample[c] + due[c] < limit[c]) begin
           phase[c] += step[c];
           if (phase[c] >= PACE_ONE) begin
             phase[c] -= PACE_ONE;
@@ -328,7 +360,7 @@ package sal_tb_pkg;
 
     function bit present(output chan_t channel, output logic [31:0] data);
       int unsigned c;
-      if (!holding && forced >= 0 && remaining(forced)) begin
+      if (!holding && forced >= 0 && open(forced)) begin
         c = forced;
         if (due[c] > 0) begin
           due[c]--;
@@ -344,7 +376,7 @@ package sal_tb_pkg;
       if (!holding) begin
         for (int unsigned offset = 0; offset < NUM_CHANNELS; offset++) begin
           c = (pointer + offset) % NUM_CHANNELS;
-          if (due[c] > 0) begin
+          if (due[c] > 0 && open(c)) begin
             due[c]--;
             holding = 1'b1;
             hold_channel = chan_t'(c);
@@ -363,6 +395,7 @@ package sal_tb_pkg;
     function void accepted();
       holding = 1'b0;
       accepted_count++;
+      taken[hold_channel]++;
     endfunction
 
     function bit done();
@@ -370,7 +403,7 @@ package sal_tb_pkg;
         return 1'b0;
       end
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        if (stim[c] != null && next_sample[c] < stim[c].samples.size()) begin
+        if (open(c)) begin
           return 1'b0;
         end
       end

@@ -203,6 +203,8 @@ module tb_sal_demod;
   longint unsigned        pick_gap              [NUM_CHANNELS];
   longint unsigned        last_slot             [NUM_CHANNELS];
   longint unsigned        last_pass             [NUM_CHANNELS];
+  longint unsigned        last_retire           [NUM_CHANNELS];
+  longint unsigned        init_index            [NUM_CHANNELS];
   bit                     in_flight             [NUM_CHANNELS];
   bit                     seen_eligible         [NUM_CHANNELS];
   bit                     seen_presented        [NUM_CHANNELS];
@@ -232,6 +234,11 @@ module tb_sal_demod;
   longint unsigned        commit_pick_cycle     [NUM_CHANNELS];
   longint unsigned        commit_pick_index     [NUM_CHANNELS];
 
+  bit                     reacq_open            [NUM_CHANNELS];
+  longint unsigned        reacq_cycle           [NUM_CHANNELS];
+  longint unsigned        reacq_pick_cycle      [NUM_CHANNELS];
+  longint unsigned        reacq_pick_index      [NUM_CHANNELS];
+
   task automatic observe();
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (harness.dut.pick.valid && harness.dut.pick.channel == chan_t'(c)) begin
@@ -247,6 +254,11 @@ module tb_sal_demod;
           commit_pick_cycle[c] = cycle;
           commit_pick_index[c] = pick_count[c];
         end
+        if (reacq_open[c] && cycle > reacq_cycle[c]) begin
+          reacq_open[c] = 1'b0;
+          reacq_pick_cycle[c] = cycle;
+          reacq_pick_index[c] = pick_count[c];
+        end
         pick_count[c]++;
       end
       if (harness.dut.slot.valid && harness.dut.slot.channel == chan_t'(c)) begin
@@ -255,6 +267,7 @@ module tb_sal_demod;
       end
       if (harness.dut.retire.valid && harness.dut.retire.channel == chan_t'(c)) begin
         in_flight[c] = 1'b0;
+        last_retire[c] = cycle;
       end
       if (harness.dut.sample_req.valid && harness.dut.sample_req.channel == chan_t'(c)) begin
         pass_known[c] = 1'b1;
@@ -340,6 +353,7 @@ module tb_sal_demod;
           board.chan_reset(channel, presented);
         end
         pick_count[c]  = 0;
+        init_index[c]  = 0;
         after_reset[c] = 1'b1;
       end
       reset_due   = '0;
@@ -364,9 +378,17 @@ module tb_sal_demod;
           if (harness.apb.pwdata[c] && !enabled_model[c]) begin
             board.enable_channel(chan_t'(c), decode_cfg(shadow[c][0], shadow[c][1], shadow[c][2]));
             pick_count[c] = 0;
+            init_index[c] = 0;
           end
         end
         enabled_model = harness.apb.pwdata[15:0];
+      end else if (harness.apb.paddr == REG_REACQ) begin
+        for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+          if (harness.apb.pwdata[c]) begin
+            reacq_open[c]  = 1'b1;
+            reacq_cycle[c] = cycle;
+          end
+        end
       end else if (harness.apb.paddr == REG_COMMIT) begin
         for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
           if (harness.apb.pwdata[c]) begin
@@ -637,6 +659,44 @@ module tb_sal_demod;
     end
     pending_reads += 64'(pending_read_cycle.size());
     board.schedule_cfg(chan_t'(channel), decode_cfg(words[0], words[1], words[2]), applied);
+    board.release_beats(chan_t'(channel));
+  endtask
+
+  // A REACQ write started at the current tick. The model reacquires at the
+  // symbol APPLIED names, which must be the first pick after the write's
+  // completion cycle.
+  task automatic reacq_tracked(input int unsigned channel, output longint unsigned applied);
+    logic [31:0] data;
+    longint unsigned waits;
+
+    board.hold[channel] = 1'b1;
+    apb_write(REG_REACQ, 32'(1) << channel);
+    waits = 0;
+    while (reacq_open[channel]) begin
+      @(tick);
+      waits++;
+      if (waits > 4000) begin
+        fail($sformatf("REACQ of channel %0d found no pick", channel));
+      end
+    end
+    apb_read(applied_reg(channel), data);
+    applied = 64'(data);
+    if (applied != reacq_pick_index[channel]) begin
+      fail($sformatf(
+           "channel %0d REACQ completed in cycle %0d: APPLIED reads %0d, first pick after it is symbol %0d in cycle %0d",
+           channel,
+           reacq_cycle[channel],
+           data,
+           reacq_pick_index[channel],
+           reacq_pick_cycle[channel]
+           ));
+    end
+    if (applied < board.model[channel].symbols) begin
+      fail($sformatf("channel %0d REACQ at symbol %0d, model already at %0d", channel, applied,
+                     board.model[channel].symbols));
+    end
+    board.model[channel].schedule_init(INIT_REACQ, applied);
+    init_index[channel] = applied;
     board.release_beats(chan_t'(channel));
   endtask
 
@@ -1564,6 +1624,12 @@ module tb_sal_demod;
       commit_pick_before[c] = 0;
       commit_pick_cycle[c] = 0;
       commit_pick_index[c] = 0;
+      last_retire[c] = 0;
+      init_index[c] = 0;
+      reacq_open[c] = 1'b0;
+      reacq_cycle[c] = 0;
+      reacq_pick_cycle[c] = 0;
+      reacq_pick_index[c] = 0;
       for (int unsigned r = 0; r < 3; r++) begin
         shadow[c][r] = '0;
       end
@@ -1639,6 +1705,9 @@ module tb_sal_demod;
           bit handled;
           acq_test(handled);
           if (!handled) begin
+            search_test(handled);
+          end
+          if (!handled) begin
             scenario_test(handled);
           end
           if (!handled) begin
@@ -1658,6 +1727,7 @@ module tb_sal_demod;
   `include "sal_acq_tests.svh"
   `include "sal_lock_tests.svh"
   `include "sal_scenario_tests.svh"
+  `include "sal_search_tests.svh"
 
 `ifdef SAL_COVER
   `include "sal_cover.svh"

@@ -1,0 +1,649 @@
+// ============================================================================
+// sal_search_tests.svh: frequency-search seed latency and staleness tests
+// ============================================================================
+
+/* verilator lint_off UNUSEDSIGNAL */
+
+// ==========================================================================
+// Search timing
+// ==========================================================================
+localparam longint unsigned SEARCH_START_RESET = 256;
+localparam longint unsigned SEARCH_CAPTURE_END = SEARCH_START_RESET + SEARCH_SYMBOLS - 1;
+localparam longint unsigned SEARCH_SEED_AGE = SEARCH_CAPTURE_END + SEED_LATENCY;
+
+// The group is held this many symbols short of its capture end, and its
+// hold is computed once a channel is within the arming distance.
+localparam longint unsigned SEARCH_GATE_LEAD = 6;
+localparam longint unsigned SEARCH_GATE_ARM = 200;
+localparam longint unsigned SEARCH_GATE_SETTLE = 300;
+localparam longint unsigned SEARCH_GATE_TIMEOUT = 3000000;
+localparam longint unsigned SEARCH_AFTER_END = 4;
+
+// Service time of one request. The upper bound is the specification's. The
+// lower bound is the capture read of 64 words and eight stages of 128
+// butterflies at one per cycle, with no drain. The request path from the
+// retire of S to the queue is taken as at most SEARCH_PATH_MAX cycles.
+localparam longint unsigned SEARCH_SERVICE_MAX = SEARCH_CYCLES_MAX;
+localparam longint unsigned SEARCH_SERVICE_MIN = CAPTURE_WORDS + 8 * (SEARCH_N / 2);
+localparam longint unsigned SEARCH_PATH_MAX = 48;
+
+// Backlogged channel: its lead past S, its partition and its pace
+localparam int unsigned BACKLOG_CHANNEL = 15;
+localparam int unsigned BACKLOG_STALE = 0;
+localparam longint unsigned BACKLOG_LEAD = 100;
+localparam real BACKLOG_PACE_HZ = 8.8e6;
+localparam int unsigned BACKLOG_PART_SIZE = 368;
+localparam int unsigned GROUP_PART_SIZE = 112;
+
+// Staleness cases
+localparam longint unsigned STALE_CAPTURE_AGE = 700;
+localparam longint unsigned STALE_QUEUED_AT = 3000;
+localparam longint unsigned STALE_QUEUED_STEP = 120;
+localparam longint unsigned STALE_RESET_LEAD = 80;
+localparam longint unsigned STALE_PICK_LEAD = 30;
+localparam longint unsigned STALE_HELD = 256;
+localparam int unsigned STALE_KINDS = 5;
+
+typedef enum int unsigned {
+  STALE_ENABLE,
+  STALE_RESET,
+  STALE_REACQ,
+  STALE_MODE,
+  STALE_QAM
+} stale_kind_e;
+
+typedef enum int unsigned {
+  STALE_NONE,
+  STALE_IN_CAPTURE,
+  STALE_IN_QUEUE,
+  STALE_IN_SERVICE
+} stale_when_e;
+
+stale_kind_e     stale_kind      [NUM_CHANNELS];
+stale_when_e     stale_when      [NUM_CHANNELS];
+bit              search_member   [NUM_CHANNELS];
+longint unsigned search_s_pick   [NUM_CHANNELS];
+longint unsigned search_s_retire [NUM_CHANNELS];
+int unsigned     search_position [NUM_CHANNELS];
+longint          search_landed   [NUM_CHANNELS];
+
+function automatic bit search_is_test();
+  return test_name inside {"search_backlog", "search_stale"};
+endfunction
+
+// ==========================================================================
+// Configuration
+// ==========================================================================
+// search_backlog holds every channel in a smaller partition, so that the
+// backlogged channel can run far ahead of its symbols. search_stale places
+// its cases by channel: in service on channels 0 to 4, during the capture
+// on 5 to 9 and queued on 10 to 14, one initialization kind each.
+function automatic void search_configure();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    search_member[c] = 1'b0;
+    stale_when[c] = STALE_NONE;
+    stale_kind[c] = STALE_ENABLE;
+    search_s_pick[c] = 0;
+    search_s_retire[c] = 0;
+    search_position[c] = 0;
+    search_landed[c] = -1;
+    if (stim[c] == null) begin
+      continue;
+    end
+    case (test_name)
+      "search_backlog": begin
+        search_member[c] = 1'b1;
+        if (c == BACKLOG_CHANNEL) begin
+          stim[c].part = {16'(BACKLOG_PART_SIZE), 16'(GROUP_PART_SIZE * c)};
+        end else begin
+          stim[c].part = {16'(GROUP_PART_SIZE), 16'(GROUP_PART_SIZE * c)};
+        end
+        if (c == BACKLOG_STALE) begin
+          acq_role[c] = ROLE_MODE_PATH;
+        end
+      end
+      default: begin
+        if (c < 5) begin
+          stale_when[c] = STALE_IN_SERVICE;
+          stale_kind[c] = stale_kind_e'(c);
+        end else if (c < 10) begin
+          stale_when[c] = STALE_IN_CAPTURE;
+          stale_kind[c] = stale_kind_e'(c - 5);
+        end else if (c < 15) begin
+          stale_when[c] = STALE_IN_QUEUE;
+          stale_kind[c] = stale_kind_e'(c - 10);
+        end
+        search_member[c] = stale_when[c] != STALE_IN_CAPTURE;
+        if (stale_when[c] != STALE_NONE) begin
+          acq_role[c] = ROLE_MODE_PATH;
+        end
+      end
+    endcase
+  end
+endfunction
+
+// ==========================================================================
+// Sample prediction
+// ==========================================================================
+// Stimulus index below which the channel's samples bring its model to
+// target symbols since its last reset. A copy of the model's front end is
+// run on the samples it has not yet been fed.
+function automatic longint unsigned search_sample_for(input int unsigned channel,
+                                                      input longint unsigned target);
+  sal_model_pkg::sal_fe_model scratch;
+  t2_t outputs[$];
+  longint unsigned produced;
+  int unsigned index;
+  int i;
+  int q;
+
+  scratch = new board.model[channel].fe;
+  outputs = board.model[channel].t2_queue;
+  produced = board.model[channel].symbols + 64'(outputs.size() / 2);
+  foreach (board.pending[channel][k]) begin
+    i = int'($signed(board.pending[channel][k].data[15:0]));
+    q = int'($signed(board.pending[channel][k].data[31:16]));
+    scratch.push_sample(i, q, outputs);
+  end
+  produced = board.model[channel].symbols + 64'(outputs.size() / 2);
+  if (produced >= target) begin
+    fail($sformatf("channel %0d already has %0d symbols, hold wanted at %0d", channel, produced,
+                   target));
+  end
+  index = source.taken[channel];
+  while (index < stim[channel].samples.size()) begin
+    i = int'($signed(stim[channel].samples[index][15:0]));
+    q = int'($signed(stim[channel].samples[index][31:16]));
+    scratch.push_sample(i, q, outputs);
+    index++;
+    produced = board.model[channel].symbols + 64'(outputs.size() / 2);
+    if (produced >= target) begin
+      return 64'(index);
+    end
+  end
+  fail($sformatf("channel %0d has too few samples for %0d symbols", channel, target));
+  return 0;
+endfunction
+
+function automatic longint unsigned search_age(input int unsigned channel);
+  return pick_count[channel] - init_index[channel];
+endfunction
+
+// ==========================================================================
+// Group of captures ending together
+// ==========================================================================
+// Each member is held SEARCH_GATE_LEAD symbols short of its capture end. Once
+// every member has retired its last symbol before the hold and its rate
+// credit is full, the samples up to SEARCH_AFTER_END symbols past the end
+// are sent round robin from channel 0, so the members run backlogged in
+// channel order and their symbols S fall in consecutive slots. The lead
+// channel gets lead symbols past S instead.
+task automatic search_align(input int unsigned lead_channel, input longint unsigned lead);
+  bit armed[NUM_CHANNELS];
+  bit stopped;
+  longint unsigned hold;
+  longint unsigned target[NUM_CHANNELS];
+  longint unsigned waits;
+  int unsigned members;
+  int unsigned seen;
+
+  members = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    armed[c] = !search_member[c];
+    members += search_member[c] ? 1 : 0;
+  end
+
+  // Hold every member short of its capture end
+  waits = 0;
+  do begin
+    @(tick);
+    waits++;
+    stopped = 1'b1;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (!search_member[c]) begin
+        continue;
+      end
+      if (!armed[c] && search_age(c) + SEARCH_GATE_ARM >= SEARCH_CAPTURE_END) begin
+        target[c] = init_index[c] + SEARCH_CAPTURE_END - SEARCH_GATE_LEAD;
+        hold = search_sample_for(c, target[c]);
+        if (hold < 64'(source.next_sample[c])) begin
+          fail($sformatf("channel %0d was sent sample %0d, hold wanted at %0d", c,
+                         source.next_sample[c], hold));
+        end
+        source.hold_from(c, 32'(hold));
+        armed[c] = 1'b1;
+      end
+      if (!armed[c] || pick_count[c] != target[c] || in_flight[c]
+          || source.next_sample[c] != source.limit[c]) begin
+        stopped = 1'b0;
+      end
+    end
+    if (waits > SEARCH_GATE_TIMEOUT) begin
+      fail("the group never reached its hold");
+    end
+  end while (!stopped);
+  wait_cycles(SEARCH_GATE_SETTLE);
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c] && (pick_count[c] != target[c] || in_flight[c])) begin
+      fail($sformatf("channel %0d moved while held", c));
+    end
+  end
+
+  // Release, channel 0 first
+  source.pointer = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c]) begin
+      source.burst_to(c, 32'(search_sample_for(
+                      c, init_index[c] + SEARCH_CAPTURE_END + 1 +
+                          (c == lead_channel ? lead : SEARCH_AFTER_END))));
+    end
+  end
+  $display("ALIGN %0d channels released at cycle %0d", members, cycle);
+
+  // Picks and retires of each member's symbol S
+  seen = 0;
+  waits = 0;
+  while (seen < 2 * members) begin
+    @(tick);
+    waits++;
+    if (waits > 200000) begin
+      fail("the group's symbols S were not all retired");
+    end
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (!search_member[c]) begin
+        continue;
+      end
+      if (last_pick[c] == cycle && search_s_pick[c] == 0
+          && pick_count[c] - 1 == init_index[c] + SEARCH_CAPTURE_END) begin
+        search_s_pick[c] = cycle;
+        seen++;
+      end
+      if (search_s_pick[c] != 0 && search_s_retire[c] == 0 && last_retire[c] == cycle) begin
+        search_s_retire[c] = cycle;
+        seen++;
+      end
+    end
+  end
+
+  // Queue position from the order of the retires
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (!search_member[c]) begin
+      continue;
+    end
+    search_position[c] = 0;
+    for (int unsigned d = 0; d < NUM_CHANNELS; d++) begin
+      if (search_member[d] && search_s_retire[d] < search_s_retire[c]) begin
+        search_position[c]++;
+      end
+    end
+    $display("ALIGN ch%02d S pick %0d retire %0d position %0d", c, search_s_pick[c],
+             search_s_retire[c], search_position[c]);
+  end
+endtask
+
+function automatic longint unsigned search_first_retire();
+  longint unsigned first;
+  first = '1;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c] && search_s_retire[c] < first) begin
+      first = search_s_retire[c];
+    end
+  end
+  return first;
+endfunction
+
+// Stops every stream where it stands, so the run drains
+function automatic void search_stop_sources();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] != null) begin
+      source.hold_from(c, source.next_sample[c]);
+    end
+  end
+endfunction
+
+// ==========================================================================
+// Seed register
+// ==========================================================================
+// SEED against the model's state once the block is idle
+task automatic search_check_seed_registers();
+  logic [31:0] data;
+  chan_state_t state;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    state = board.model[c].state();
+    apb_read(seed_reg(c), data);
+    $display("MEASURE ch%02d seed_register 0x%03h model seeded %0d bin %0d", c, data[8:0],
+             state.seeded, state.seed_bin);
+    if (data[8] !== state.seeded || (state.seeded && data[7:0] !== 8'(state.seed_bin))) begin
+      acq_fail($sformatf("SEED of channel %0d reads 0x%03h, model seeded %0d bin %0d", c,
+                         data[8:0], state.seeded, state.seed_bin));
+    end
+  end
+endtask
+
+// Position in the trace of the last initialization, or -1
+function automatic longint search_last_init(input int unsigned channel);
+  for (longint k = longint'(board.trace[channel].size()) - 1; k >= 0; k--) begin
+    if (board.trace[channel][k].init != INIT_NONE) begin
+      return k;
+    end
+  end
+  return -1;
+endfunction
+
+// Every symbol from the seed symbol of the last initialization on must be
+// seeded, and SEED must show that symbol's bin.
+function automatic void search_check_seeded(input int unsigned channel);
+  longint first;
+  longint at;
+  first = search_last_init(channel);
+  if (first < 0) begin
+    acq_fail($sformatf("channel %0d: no initialization in the trace", channel));
+    return;
+  end
+  at = first + longint'(SEARCH_SEED_AGE);
+  if (at >= longint'(board.trace[channel].size())) begin
+    acq_fail($sformatf("channel %0d: the run ends before the seed symbol %0d", channel, at));
+    return;
+  end
+  if (!board.trace[channel][at].state.seeded || (at > 0 && board.trace[channel][at-1].state.seeded))
+      begin
+    acq_fail($sformatf("channel %0d: seeded flag not set exactly at the seed symbol %0d", channel,
+                       at - first));
+  end
+  $display("MEASURE ch%02d seed symbol %0d after initialization at %0d, bin %0d", channel,
+           at - first, first, board.trace[channel][at].state.seed_bin);
+endfunction
+
+// ==========================================================================
+// Seed latency under a full queue
+// ==========================================================================
+// Sixteen captures end in sixteen consecutive slots, channel 15 last,
+// backlogged at 8 Msym/s. Channel 0 is reacquired while its request is in
+// service, so its result is stale and the request of channel 15 waits
+// behind it and fourteen more. Every symbol is checked against the model,
+// which applies each seed exactly at S + L.
+task automatic test_search_backlog();
+  longint unsigned applied;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned seed_pick;
+  longint unsigned waits;
+  real per_symbol;
+
+  acq_start();
+  search_align(BACKLOG_CHANNEL, BACKLOG_LEAD);
+  source.set_rate(BACKLOG_CHANNEL, BACKLOG_PACE_HZ);
+
+  // The first request is in service, then made stale
+  reacq_tracked(BACKLOG_STALE, applied);
+  search_landed[BACKLOG_STALE] = longint'(reacq_pick_cycle[BACKLOG_STALE]);
+  $display("MEASURE ch%02d reacquired at symbol %0d, %0d cycles after its S retired", BACKLOG_STALE,
+           applied, reacq_pick_cycle[BACKLOG_STALE] - search_s_retire[BACKLOG_STALE]);
+  if (search_position[BACKLOG_STALE] != 0
+      || reacq_pick_cycle[BACKLOG_STALE] >= search_s_retire[BACKLOG_STALE] + SEARCH_SERVICE_MIN) begin
+    acq_fail($sformatf("channel %0d reacquire not placed while its request is in service",
+                       BACKLOG_STALE));
+  end
+
+  // Seed symbol of the backlogged channel
+  waits = 0;
+  seed_pick = 0;
+  while (seed_pick == 0) begin
+    @(tick);
+    waits++;
+    if (waits > 2000000) begin
+      fail("the backlogged channel never reached its seed symbol");
+    end
+    if (last_pick[BACKLOG_CHANNEL] == cycle
+        && search_age(BACKLOG_CHANNEL) - 1 == SEARCH_SEED_AGE) begin
+      seed_pick = cycle;
+    end
+  end
+  acq_finish();
+
+  // Placement: sixteen consecutive slots, the backlogged channel last
+  first = '1;
+  last  = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c]) begin
+      first = search_s_pick[c] < first ? search_s_pick[c] : first;
+      last  = search_s_pick[c] > last ? search_s_pick[c] : last;
+    end
+  end
+  $display("MEASURE group S picks span %0d cycles (%0d slots)", last - first,
+           (last - first) / SLOT_CYCLES + 1);
+  if (last - first > (NUM_CHANNELS - 1) * SLOT_CYCLES
+      || search_position[BACKLOG_CHANNEL] != NUM_CHANNELS - 1) begin
+    acq_fail("the sixteen symbols S did not fall in sixteen consecutive slots, channel 15 last");
+  end
+  per_symbol = real'(seed_pick - search_s_pick[BACKLOG_CHANNEL]) / real'(SEED_LATENCY);
+  $display(
+      "MEASURE ch%02d S retire to seed pick %0d cycles, %0.1f cycles per symbol, queue bound %0d cycles",
+      BACKLOG_CHANNEL, seed_pick - search_s_retire[BACKLOG_CHANNEL], per_symbol,
+      NUM_CHANNELS * SEARCH_SERVICE_MAX);
+
+  search_check_seed_registers();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] != null && c != BACKLOG_STALE) begin
+      search_check_seeded(c);
+    end
+  end
+  if (board.model[BACKLOG_STALE].state().seeded) begin
+    acq_fail($sformatf("channel %0d seeded although its search restarted", BACKLOG_STALE));
+  end
+endtask
+
+// ==========================================================================
+// Initializations landing on a search
+// ==========================================================================
+function automatic longint unsigned stale_lead(input stale_kind_e kind);
+  return kind inside {STALE_ENABLE, STALE_RESET} ? STALE_RESET_LEAD : STALE_PICK_LEAD;
+endfunction
+
+// Applies one initialization of the kind and returns the cycle of the pick
+// that applies it
+task automatic stale_apply(input int unsigned channel, input stale_kind_e kind,
+                           output longint unsigned landed);
+  longint unsigned applied;
+  longint unsigned waits;
+  logic [31:0] cfg0;
+  bit found;
+
+  case (kind)
+    STALE_ENABLE, STALE_RESET: begin
+      if (kind == STALE_ENABLE) begin
+        apb_write(REG_ENABLE, 32'(enabled_model & ~(16'(1) << channel)));
+        apb_write(REG_ENABLE, 32'(enabled_model | (16'(1) << channel)));
+      end else begin
+        apb_write(REG_CHAN_RESET, 32'(1) << channel);
+      end
+      waits = 0;
+      while (pick_count[channel] == 0) begin
+        @(tick);
+        waits++;
+        if (waits > 20000) begin
+          fail($sformatf("channel %0d not picked after its %s", channel, kind.name()));
+        end
+      end
+      landed = last_pick[channel];
+    end
+    STALE_REACQ: begin
+      reacq_tracked(channel, applied);
+      landed = reacq_pick_cycle[channel];
+    end
+    STALE_MODE: begin
+      cfg0 = stim[channel].cfg0;
+      cfg0[21:20] = 2'(LOOP_AUTO_GAIN1);
+      acq_commit(channel, cfg0, stim[channel].cfg1, stim[channel].cfg2, applied);
+      init_index[channel] = applied;
+      landed = commit_pick_cycle[channel];
+    end
+    default: begin
+      cfg0 = stim[channel].cfg0;
+      cfg0[18:16] = 3'(QAM64);
+      acq_commit(channel, cfg0, stim[channel].cfg1, stim[channel].cfg2, applied);
+      landed = commit_pick_cycle[channel];
+      cfg0[18:16] = 3'(stim[channel].qam_code());
+      acq_commit(channel, cfg0, stim[channel].cfg1, stim[channel].cfg2, applied);
+      init_index[channel] = applied;
+    end
+  endcase
+  $display("STALE ch%02d %s %s landed at cycle %0d", channel, kind.name(),
+           stale_when[channel].name(), landed);
+endtask
+
+task automatic test_search_stale();
+  bit done[NUM_CHANNELS];
+  bit pending;
+  longint unsigned t0;
+  longint unsigned at[NUM_CHANNELS];
+  longint unsigned landed;
+  longint unsigned low;
+  longint unsigned high;
+  longint unsigned waits;
+  longint first_init;
+  longint lock_at;
+  int order[$];
+  string how;
+
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    done[c] = stale_when[c] != STALE_IN_CAPTURE;
+  end
+  $display("NOTE a declaration cannot land on a search: searching symbols run no lock detector");
+  acq_start();
+
+  // During the capture
+  do begin
+    @(tick);
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (done[c]) begin
+        continue;
+      end
+      pending = 1'b1;
+      if (search_age(c) >= STALE_CAPTURE_AGE) begin
+        stale_apply(c, stale_kind[c], landed);
+        search_landed[c] = longint'(landed);
+        done[c] = 1'b1;
+      end
+    end
+  end while (pending);
+
+  // Queued and in service, against the first retire of the group
+  search_align(NUM_CHANNELS, 0);
+  t0 = search_first_retire();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stale_when[c] == STALE_IN_SERVICE) begin
+      low = SEARCH_PATH_MAX + 64'(search_position[c]) * SEARCH_SERVICE_MAX;
+      high = 64'(search_position[c] + 1) * SEARCH_SERVICE_MIN;
+      at[c] = t0 + (low + high) / 2 - stale_lead(stale_kind[c]);
+      order.push_back(c);
+    end else if (stale_when[c] == STALE_IN_QUEUE) begin
+      at[c] = t0 + STALE_QUEUED_AT + STALE_QUEUED_STEP * 64'(c % 5) - stale_lead(stale_kind[c]);
+      order.push_back(c);
+    end
+  end
+  order.sort() with (at[item]);
+  foreach (order[k]) begin
+    if (cycle < at[order[k]]) begin
+      wait_cycle(at[order[k]]);
+    end
+    stale_apply(order[k], stale_kind[order[k]], landed);
+    search_landed[order[k]] = longint'(landed);
+  end
+
+  // Until every channel has held lock after its last initialization
+  waits = 0;
+  do begin
+    @(tick);
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (stim[c] != null && !(acq_lock_shown[c] && acq_beats[c] - acq_lock_since[c] >= STALE_HELD
+          && search_age(c) > SEARCH_SEED_AGE)) begin
+        pending = 1'b1;
+      end
+    end
+  end while (pending && !source.done());
+  search_stop_sources();
+  acq_finish();
+
+  // Placement of each case
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stale_when[c] == STALE_NONE) begin
+      continue;
+    end
+    how = "exact";
+    case (stale_when[c])
+      STALE_IN_SERVICE: begin
+        low = search_s_retire[c] + SEARCH_PATH_MAX;
+        if (search_position[c] != 0) begin
+          low = t0 + SEARCH_PATH_MAX + 64'(search_position[c]) * SEARCH_SERVICE_MAX;
+        end
+        high = t0 + 64'(search_position[c] + 1) * SEARCH_SERVICE_MIN;
+        $display("PLACE ch%02d %s in service: position %0d, landed %0d cycles after the first S, window %0d to %0d",
+                 c, stale_kind[c].name(), search_position[c], search_landed[c] - longint'(t0),
+                 low - t0, high - t0);
+        if (search_landed[c] <= longint'(low) || search_landed[c] >= longint'(high)) begin
+          how = "outside the window";
+          acq_fail($sformatf("channel %0d %s landed outside its in-service window", c,
+                             stale_kind[c].name()));
+        end
+      end
+      STALE_IN_QUEUE: begin
+        high = t0 + 64'(search_position[c]) * SEARCH_SERVICE_MIN;
+        $display("PLACE ch%02d %s queued: position %0d, landed %0d cycles after the first S, service starts at %0d or later",
+                 c, stale_kind[c].name(), search_position[c], search_landed[c] - longint'(t0),
+                 high - t0);
+        if (search_landed[c] <= longint'(search_s_retire[c] + SEARCH_PATH_MAX)
+            || search_landed[c] >= longint'(high)) begin
+          how = "outside the queue";
+          acq_fail($sformatf("channel %0d %s landed outside its queued time", c,
+                             stale_kind[c].name()));
+        end
+      end
+      default: begin
+        $display("PLACE ch%02d %s during the capture at age %0d", c, stale_kind[c].name(),
+                 STALE_CAPTURE_AGE);
+      end
+    endcase
+
+    // Acquisition after the last initialization
+    first_init = search_last_init(c);
+    lock_at = -1;
+    for (longint k = first_init; k >= 0 && k < longint'(board.trace[c].size()); k++) begin
+      if (board.trace[c][k].symbol.lock) begin
+        lock_at = k;
+        break;
+      end
+    end
+    $display("OUTCOME ch%02d %s %s placement %s, lock %0d symbols after the last initialization, declarations %0d",
+             c, stale_kind[c].name(), stale_when[c].name(), how,
+             lock_at < 0 ? -1 : lock_at - first_init, acq_declares(c));
+    if (lock_at < 0 || lock_at - first_init > longint'(ACQ_LOCK_LIMIT)) begin
+      acq_fail($sformatf("channel %0d (%s %s) did not lock within %0d symbols of its last initialization",
+                         c, stale_kind[c].name(), stale_when[c].name(), ACQ_LOCK_LIMIT));
+    end
+  end
+  search_check_seed_registers();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] != null) begin
+      search_check_seeded(c);
+    end
+  end
+endtask
+
+task automatic search_test(output bit handled);
+  handled = 1'b1;
+  case (test_name)
+    "search_backlog": test_search_backlog();
+    "search_stale": test_search_stale();
+    default: handled = 1'b0;
+  endcase
+  if (handled && acq_failures != 0) begin
+    fail($sformatf("%0d search checks failed", acq_failures));
+  end
+endtask
+/* verilator lint_on UNUSEDSIGNAL */
