@@ -8,8 +8,8 @@
 // Search timing
 // ==========================================================================
 localparam longint unsigned SEARCH_START_RESET = 256;
-localparam longint unsigned SEARCH_CAPTURE_END = SEARCH_START_RESET + SEARCH_SYMBOLS - 1;
-localparam longint unsigned SEARCH_SEED_AGE = SEARCH_CAPTURE_END + SEED_LATENCY;
+localparam longint unsigned SEARCH_CAPTURE_END = SEARCH_START_RESET + 64'(SEARCH_SYMBOLS) - 1;
+localparam longint unsigned SEARCH_SEED_AGE = SEARCH_CAPTURE_END + 64'(SEED_LATENCY);
 
 // The group is held this many symbols short of its capture end, and its
 // hold is computed once a channel is within the arming distance.
@@ -23,12 +23,14 @@ localparam longint unsigned SEARCH_AFTER_END = 4;
 // lower bound is the capture read of 64 words and eight stages of 128
 // butterflies at one per cycle, with no drain. The request path from the
 // retire of S to the queue is taken as at most SEARCH_PATH_MAX cycles.
-localparam longint unsigned SEARCH_SERVICE_MAX = SEARCH_CYCLES_MAX;
-localparam longint unsigned SEARCH_SERVICE_MIN = CAPTURE_WORDS + 8 * (SEARCH_N / 2);
+localparam longint unsigned SEARCH_SERVICE_MAX = 64'(SEARCH_CYCLES_MAX);
+localparam int unsigned SEARCH_BUTTERFLIES = 8 * (SEARCH_N / 2);
+localparam longint unsigned SEARCH_SERVICE_MIN = 64'(CAPTURE_WORDS) + 64'(SEARCH_BUTTERFLIES);
 localparam longint unsigned SEARCH_PATH_MAX = 48;
 
 // Backlogged channel: its lead past S, its partition and its pace
 localparam int unsigned BACKLOG_CHANNEL = 15;
+localparam int unsigned GROUP_SPAN = NUM_CHANNELS - 1;
 localparam int unsigned BACKLOG_STALE = 0;
 localparam longint unsigned BACKLOG_LEAD = 100;
 localparam real BACKLOG_PACE_HZ = 8.8e6;
@@ -42,7 +44,6 @@ localparam longint unsigned STALE_QUEUED_STEP = 120;
 localparam longint unsigned STALE_RESET_LEAD = 80;
 localparam longint unsigned STALE_PICK_LEAD = 30;
 localparam longint unsigned STALE_HELD = 256;
-localparam int unsigned STALE_KINDS = 5;
 
 typedef enum int unsigned {
   STALE_ENABLE,
@@ -129,7 +130,8 @@ endfunction
 // target symbols since its last reset. A copy of the model's front end is
 // run on the samples it has not yet been fed.
 function automatic longint unsigned search_sample_for(input int unsigned channel,
-                                                      input longint unsigned target);
+                                                      input longint unsigned target,
+                                                      output longint unsigned reached);
   sal_model_pkg::sal_fe_model scratch;
   t2_t outputs[$];
   longint unsigned produced;
@@ -146,6 +148,7 @@ function automatic longint unsigned search_sample_for(input int unsigned channel
     scratch.push_sample(i, q, outputs);
   end
   produced = board.model[channel].symbols + 64'(outputs.size() / 2);
+  reached = produced;
   if (produced >= target) begin
     fail($sformatf("channel %0d already has %0d symbols, hold wanted at %0d", channel, produced,
                    target));
@@ -158,6 +161,7 @@ function automatic longint unsigned search_sample_for(input int unsigned channel
     index++;
     produced = board.model[channel].symbols + 64'(outputs.size() / 2);
     if (produced >= target) begin
+      reached = produced;
       return 64'(index);
     end
   end
@@ -182,6 +186,7 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
   bit armed[NUM_CHANNELS];
   bit stopped;
   longint unsigned hold;
+  longint unsigned reached;
   longint unsigned target[NUM_CHANNELS];
   longint unsigned waits;
   int unsigned members;
@@ -204,8 +209,8 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
         continue;
       end
       if (!armed[c] && search_age(c) + SEARCH_GATE_ARM >= SEARCH_CAPTURE_END) begin
-        target[c] = init_index[c] + SEARCH_CAPTURE_END - SEARCH_GATE_LEAD;
-        hold = search_sample_for(c, target[c]);
+        hold = search_sample_for(c, init_index[c] + SEARCH_CAPTURE_END - SEARCH_GATE_LEAD,
+                                 target[c]);
         if (hold < 64'(source.next_sample[c])) begin
           fail($sformatf("channel %0d was sent sample %0d, hold wanted at %0d", c,
                          source.next_sample[c], hold));
@@ -233,9 +238,9 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
   source.pointer = 0;
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (search_member[c]) begin
-      source.burst_to(c, 32'(search_sample_for(
-                      c, init_index[c] + SEARCH_CAPTURE_END + 1 +
-                          (c == lead_channel ? lead : SEARCH_AFTER_END))));
+      hold = search_sample_for(c, init_index[c] + SEARCH_CAPTURE_END + 1 +
+                               (c == lead_channel ? lead : SEARCH_AFTER_END), reached);
+      source.burst_to(c, 32'(hold));
     end
   end
   $display("ALIGN %0d channels released at cycle %0d", members, cycle);
@@ -302,8 +307,14 @@ function automatic void search_stop_sources();
 endfunction
 
 // ==========================================================================
-// Seed register
+// Registers
 // ==========================================================================
+// The timing of the tests rests on the reset values of SEARCH and LOCK_MISC
+task automatic search_check_reset_registers();
+  apb_expect(REG_SEARCH, {6'd0, 10'(SEARCH_START_RESET), 15'd0, 1'b1}, "SEARCH");
+  apb_expect(REG_LOCK_MISC, 32'h0000_4004, "LOCK_MISC");
+endtask
+
 // SEED against the model's state once the block is idle
 task automatic search_check_seed_registers();
   logic [31:0] data;
@@ -373,6 +384,7 @@ task automatic test_search_backlog();
   longint unsigned waits;
   real per_symbol;
 
+  search_check_reset_registers();
   acq_start();
   search_align(BACKLOG_CHANNEL, BACKLOG_LEAD);
   source.set_rate(BACKLOG_CHANNEL, BACKLOG_PACE_HZ);
@@ -414,8 +426,8 @@ task automatic test_search_backlog();
     end
   end
   $display("MEASURE group S picks span %0d cycles (%0d slots)", last - first,
-           (last - first) / SLOT_CYCLES + 1);
-  if (last - first > (NUM_CHANNELS - 1) * SLOT_CYCLES
+           (last - first) / 64'(SLOT_CYCLES) + 1);
+  if (last - first > 64'(GROUP_SPAN) * 64'(SLOT_CYCLES)
       || search_position[BACKLOG_CHANNEL] != NUM_CHANNELS - 1) begin
     acq_fail("the sixteen symbols S did not fall in sixteen consecutive slots, channel 15 last");
   end
@@ -455,11 +467,14 @@ task automatic stale_apply(input int unsigned channel, input stale_kind_e kind,
   case (kind)
     STALE_ENABLE, STALE_RESET: begin
       if (kind == STALE_ENABLE) begin
-        apb_write(REG_ENABLE, 32'(enabled_model & ~(16'(1) << channel)));
-        apb_write(REG_ENABLE, 32'(enabled_model | (16'(1) << channel)));
+        apb_write(REG_ENABLE, 32'(enabled_model) & ~(32'(1) << channel));
+        apb_write(REG_ENABLE, 32'(enabled_model) | (32'(1) << channel));
       end else begin
         apb_write(REG_CHAN_RESET, 32'(1) << channel);
       end
+
+      // The reset cycle follows the completion cycle
+      wait_cycles(2);
       waits = 0;
       while (pick_count[channel] == 0) begin
         @(tick);
@@ -513,6 +528,7 @@ task automatic test_search_stale();
     done[c] = stale_when[c] != STALE_IN_CAPTURE;
   end
   $display("NOTE a declaration cannot land on a search: searching symbols run no lock detector");
+  search_check_reset_registers();
   acq_start();
 
   // During the capture
