@@ -176,18 +176,43 @@ endfunction
 // ==========================================================================
 // Group of captures ending together
 // ==========================================================================
-// Each member is held SEARCH_GATE_LEAD symbols short of its capture end. Once
-// every member has retired its last symbol before the hold and its rate
-// credit is full, the samples up to SEARCH_AFTER_END symbols past the end
-// are sent round robin from channel 0, so the members run backlogged in
-// channel order and their symbols S fall in consecutive slots. The lead
-// channel gets lead symbols past S instead.
+// Each member is held by its samples SEARCH_GATE_LEAD symbols short of its
+// capture end. Its sink credits are then withheld and its samples up to
+// SEARCH_AFTER_END symbols past the end are sent, so it runs on the credits
+// it holds and stops. Single credits bring every member to the same symbol,
+// and the release grants one credit to each member in channel order, so the
+// members run backlogged in channel order and their symbols S fall in
+// consecutive slots. The lead channel gets lead symbols past S instead.
+task automatic search_wait_still(input string what);
+  longint unsigned quiet;
+  longint unsigned waits;
+  bit busy;
+  quiet = 0;
+  waits = 0;
+  while (quiet < SEARCH_GATE_SETTLE) begin
+    @(tick);
+    waits++;
+    busy = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (search_member[c] && (in_flight[c] || last_pick[c] + SEARCH_GATE_SETTLE > cycle
+                               || source.next_sample[c] != source.limit[c] && source.limit[c] != '1)) begin
+        busy = 1'b1;
+      end
+    end
+    quiet = busy ? 0 : quiet + 1;
+    if (waits > SEARCH_GATE_TIMEOUT) begin
+      fail($sformatf("the group never came to rest %s", what));
+    end
+  end
+endtask
+
 task automatic search_align(input int unsigned lead_channel, input longint unsigned lead);
   bit armed[NUM_CHANNELS];
   bit stopped;
   longint unsigned hold;
   longint unsigned reached;
   longint unsigned target[NUM_CHANNELS];
+  longint unsigned common;
   longint unsigned waits;
   int unsigned members;
   int unsigned seen;
@@ -198,7 +223,7 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
     members += search_member[c] ? 1 : 0;
   end
 
-  // Hold every member short of its capture end
+  // Hold every member by its samples short of its capture end
   waits = 0;
   do begin
     @(tick);
@@ -227,23 +252,58 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
       fail("the group never reached its hold");
     end
   end while (!stopped);
-  wait_cycles(SEARCH_GATE_SETTLE);
+
+  // Credits withheld and the consumers stopped, then the samples sent
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-    if (search_member[c] && (pick_count[c] != target[c] || in_flight[c])) begin
-      fail($sformatf("channel %0d moved while held", c));
+    if (search_member[c]) begin
+      sink.withhold[c] = 1'b1;
+      sink.stall[c] = '1;
     end
   end
-
-  // Release, channel 0 first
-  source.pointer = 0;
+  wait_cycles(SEARCH_GATE_SETTLE);
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (search_member[c]) begin
       hold = search_sample_for(c, init_index[c] + SEARCH_CAPTURE_END + 1 +
                                (c == lead_channel ? lead : SEARCH_AFTER_END), reached);
       source.burst_to(c, 32'(hold));
+      source.hold_from(c, 32'(hold));
     end
   end
-  $display("ALIGN %0d channels released at cycle %0d", members, cycle);
+  search_wait_still("on its held credits");
+
+  // Single credits up to the furthest member
+  common = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c] && pick_count[c] > common) begin
+      common = pick_count[c];
+    end
+  end
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c]) begin
+      if (sink.granted[c] != 0) begin
+        fail($sformatf("channel %0d stopped with %0d credits", c, sink.granted[c]));
+      end
+      sink.free_places[c] = 32'(common - pick_count[c]);
+      sink.withhold[c] = 1'b0;
+    end
+  end
+  search_wait_still("on single credits");
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c] && pick_count[c] != common) begin
+      fail($sformatf("channel %0d at symbol %0d, the group at %0d", c, pick_count[c], common));
+    end
+  end
+
+  // Release, one credit to each member in channel order
+  sink.pointer = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c]) begin
+      sink.stall[c] = 0;
+      sink.free_places[c] = sink.places[c] - sink.occupied[c] - sink.granted[c];
+      source.hold_from(c, '1);
+    end
+  end
+  $display("ALIGN %0d channels released at symbol %0d in cycle %0d", members, common, cycle);
 
   // Picks and retires of each member's symbol S
   seen = 0;
