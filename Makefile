@@ -574,26 +574,31 @@ edge: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_edge8/done
 	done
 	@echo "edge: every symbol matches the model"
 
-# The other-constellation set of qam_set first, where each channel must
-# lock within its budget with no plateau or timeout restart before it, then
-# the documents' echo channel, the weakened echoes of acq_qam_mild and the
-# per-channel settings of acq_qam_set, which are reported only
-QAM_SET   = $(basename $(notdir $(wildcard dv/tests/cases/qam_set.json)))
+# The other-constellation sets qam_set (16- and 64-QAM) and qam_set_hi (128-
+# and 256-QAM) first, where each channel must lock within its budget with no
+# plateau or timeout restart before it, then the documents' echo channel,
+# the weakened echoes of acq_qam_mild and the per-channel settings of
+# acq_qam_set, which are reported only
+QAM_SETS  = $(basename $(notdir $(wildcard dv/tests/cases/qam_set.json dv/tests/cases/qam_set_hi.json)))
 QAM_CASES = acq_qam acq_qam_mild acq_qam_set
 
-qam: $(BUILD_DIR)/top_smoke/status $(foreach case,$(QAM_SET) $(QAM_CASES),$(BUILD_DIR)/stim/$(case)/done)
-	@[ -n "$(QAM_SET)" ] || { echo "qam: no dv/tests/cases/qam_set.json"; exit 1; }
-	@mkdir -p $(QAM_DIR)/qam_set
-	@if $(call top_run,+test=qam_set +seed=19 +stim=$(BUILD_DIR)/stim/qam_set +out=$(QAM_DIR)/qam_set \
-	    +max_cycles=4000000,$(QAM_DIR)/run_qam_set.log); then \
-	  grep -E '^(OUTCOME|MEASURE ch[0-9]+ declaration)' $(QAM_DIR)/run_qam_set.log; \
-	  echo "qam: qam_set: every channel locked within its budget"; \
-	else \
-	  grep -E '^(OUTCOME|MEASURE ch[0-9]+ declaration|ACQFAIL|MISMATCH)' $(QAM_DIR)/run_qam_set.log; \
-	  tail -n 3 $(QAM_DIR)/run_qam_set.log; \
-	  echo "qam: qam_set FAIL"; \
-	  exit 1; \
-	fi
+qam: $(BUILD_DIR)/top_smoke/status $(foreach case,$(QAM_SETS) $(QAM_CASES),$(BUILD_DIR)/stim/$(case)/done)
+	@[ -n "$(QAM_SETS)" ] || { echo "qam: no dv/tests/cases/qam_set.json"; exit 1; }
+	@failed=0; \
+	for set in $(QAM_SETS); do \
+	  mkdir -p $(QAM_DIR)/$$set; \
+	  if $(call top_run,+test=qam_set +seed=19 +stim=$(BUILD_DIR)/stim/$$set +out=$(QAM_DIR)/$$set \
+	      +max_cycles=2500000,$(QAM_DIR)/run_$$set.log); then \
+	    grep -E '^(OUTCOME|MEASURE ch[0-9]+ declaration)' $(QAM_DIR)/run_$$set.log; \
+	    echo "qam: $$set: every channel locked within its budget"; \
+	  else \
+	    grep -E '^(OUTCOME|MEASURE ch[0-9]+ declaration|ACQFAIL|MISMATCH)' $(QAM_DIR)/run_$$set.log; \
+	    tail -n 3 $(QAM_DIR)/run_$$set.log; \
+	    echo "qam: $$set FAIL"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
 	@for case in $(QAM_CASES); do \
 	  mkdir -p $(QAM_DIR)/$$case; \
 	  if ! { $(call top_run,+test=qam +seed=19 +stim=$(BUILD_DIR)/stim/$$case \

@@ -338,7 +338,7 @@ Every symbol of their top-level runs is checked against the model.
        bound of pi/18 times the rate, with and without the documents' echoes,
        in ``AUTO``, ``AUTO_GAIN1`` and ``ACQ``: the outcome of each run
    * - ``make qam``
-     - the other-constellation set ``qam_set``, where every channel must lock
+     - the other-constellation sets ``qam_set`` and ``qam_set_hi``, where every channel must lock
        within 6,500 symbols (16- to 64-QAM) or 13,000 symbols (128- and
        256-QAM) with no plateau or timeout declaration before its lock, and
        declarations are counted; then, reported only, ``acq_qam`` on the documents' channel,
