@@ -75,12 +75,6 @@ function automatic string lock_rule(input int unsigned channel, input longint un
   return "saturation_or_timeout";
 endfunction
 
-// Symbols of the frozen search, which also holds the equalizer, before a
-// searching mode starts to converge
-function automatic longint unsigned lock_search_delay(input int unsigned channel);
-  return acq_start_mode[channel] inside {LOOP_AUTO, LOOP_AUTO_GAIN1} ? SEARCH_SEED_AGE + 1 : 0;
-endfunction
-
 function automatic longint lock_next_rise(input int unsigned channel, input longint unsigned from);
   foreach (acq_rises[channel][k]) begin
     if (acq_rises[channel][k] >= from) begin
@@ -421,7 +415,7 @@ task automatic test_false_conv();
         continue;
       end
       pending = 1'b1;
-      if (pick_count[c] >= CONVERGE_SYMBOL + lock_search_delay(c)) begin
+      if (pick_count[c] >= CONVERGE_SYMBOL) begin
         acq_deposit_rotation(c, index);
         acq_onset[c] = longint'(index);
         done[c] = 1'b1;

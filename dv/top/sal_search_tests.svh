@@ -37,20 +37,27 @@ localparam real BACKLOG_PACE_HZ = 8.8e6;
 localparam int unsigned BACKLOG_PART_SIZE = 368;
 localparam int unsigned GROUP_PART_SIZE = 112;
 
-// Staleness cases
+// Staleness cases. A declaration is forced by tap saturation: both step
+// sizes at their largest from an age just past a window start, so the
+// window that ends at the next multiple of 256 symbols declares.
 localparam longint unsigned STALE_CAPTURE_AGE = 700;
+localparam longint unsigned STALE_DIVERGE_AGE = 530;
+localparam longint unsigned STALE_DIVERGE_LAST = 1030;
 localparam longint unsigned STALE_QUEUED_AT = 3000;
 localparam longint unsigned STALE_QUEUED_STEP = 120;
 localparam longint unsigned STALE_RESET_LEAD = 80;
 localparam longint unsigned STALE_PICK_LEAD = 30;
+localparam longint unsigned STALE_DECLARE_AT = 250;
 localparam longint unsigned STALE_HELD = 256;
+localparam longint unsigned STALE_DECLARE_TIMEOUT = 200000;
 
 typedef enum int unsigned {
   STALE_ENABLE,
   STALE_RESET,
   STALE_REACQ,
   STALE_MODE,
-  STALE_QAM
+  STALE_QAM,
+  STALE_DECLARE
 } stale_kind_e;
 
 typedef enum int unsigned {
@@ -60,13 +67,26 @@ typedef enum int unsigned {
   STALE_IN_SERVICE
 } stale_when_e;
 
+typedef struct {
+  int unsigned     channel;
+  stale_kind_e     kind;
+  stale_when_e     when;
+  longint          landed;
+  longint unsigned age;
+} stale_case_t;
+
 stale_kind_e     stale_kind      [NUM_CHANNELS];
 stale_when_e     stale_when      [NUM_CHANNELS];
+stale_kind_e     stale_second    [NUM_CHANNELS];
+bit              stale_has_second[NUM_CHANNELS];
 bit              search_member   [NUM_CHANNELS];
+bit              search_stop_at_s[NUM_CHANNELS];
 longint unsigned search_s_pick   [NUM_CHANNELS];
 longint unsigned search_s_retire [NUM_CHANNELS];
 int unsigned     search_position [NUM_CHANNELS];
 longint          search_landed   [NUM_CHANNELS];
+stale_case_t     stale_cases[$];
+longint unsigned stale_declare_base[NUM_CHANNELS];
 
 function automatic bit search_is_test();
   return test_name inside {"search_backlog", "search_stale"};
@@ -77,13 +97,24 @@ endfunction
 // ==========================================================================
 // search_backlog holds every channel in a smaller partition, so that the
 // backlogged channel can run far ahead of its symbols. search_stale places
-// its cases by channel: in service on channels 0 to 4, during the capture
-// on 5 to 9 and queued on 10 to 14, one initialization kind each.
+// one initialization kind per channel: in service on channels 0 to 5 (the
+// declaration at queue position 0, landing just after S), during the
+// capture on 6 to 9 and, as a second case after their first, on 6 and 7,
+// and queued on 10 to 15.
 function automatic void search_configure();
+  stale_kind_e service[6] = '{STALE_DECLARE, STALE_ENABLE, STALE_RESET, STALE_REACQ, STALE_MODE,
+                              STALE_QAM};
+  stale_kind_e capture[4] = '{STALE_ENABLE, STALE_RESET, STALE_REACQ, STALE_MODE};
+  stale_kind_e queued[6] = '{STALE_ENABLE, STALE_RESET, STALE_REACQ, STALE_MODE, STALE_QAM,
+                             STALE_DECLARE};
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     search_member[c] = 1'b0;
+    search_stop_at_s[c] = 1'b0;
+    stale_declare_base[c] = 0;
     stale_when[c] = STALE_NONE;
     stale_kind[c] = STALE_ENABLE;
+    stale_has_second[c] = 1'b0;
+    stale_second[c] = STALE_ENABLE;
     search_s_pick[c] = 0;
     search_s_retire[c] = 0;
     search_position[c] = 0;
@@ -104,20 +135,21 @@ function automatic void search_configure();
         end
       end
       default: begin
-        if (c < 5) begin
+        if (c < 6) begin
           stale_when[c] = STALE_IN_SERVICE;
-          stale_kind[c] = stale_kind_e'(c);
+          stale_kind[c] = service[c];
         end else if (c < 10) begin
           stale_when[c] = STALE_IN_CAPTURE;
-          stale_kind[c] = stale_kind_e'(c - 5);
-        end else if (c < 15) begin
+          stale_kind[c] = capture[c-6];
+        end else begin
           stale_when[c] = STALE_IN_QUEUE;
-          stale_kind[c] = stale_kind_e'(c - 10);
+          stale_kind[c] = queued[c-10];
         end
+        stale_has_second[c] = c == 6 || c == 7;
+        stale_second[c] = c == 6 ? STALE_DECLARE : STALE_QAM;
         search_member[c] = stale_when[c] != STALE_IN_CAPTURE;
-        if (stale_when[c] != STALE_NONE) begin
-          acq_role[c] = ROLE_MODE_PATH;
-        end
+        search_stop_at_s[c] = stale_when[c] == STALE_IN_SERVICE && stale_kind[c] == STALE_DECLARE;
+        acq_role[c] = ROLE_MODE_PATH;
       end
     endcase
   end
@@ -264,7 +296,8 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (search_member[c]) begin
       hold = search_sample_for(c, init_index[c] + SEARCH_CAPTURE_END + 1 +
-                               (c == lead_channel ? lead : SEARCH_AFTER_END), reached);
+                               (c == lead_channel ? lead : search_stop_at_s[c] ? 0 : SEARCH_AFTER_END),
+                               reached);
       source.burst_to(c, 32'(hold));
       source.hold_from(c, 32'(hold));
     end
@@ -300,7 +333,9 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
     if (search_member[c]) begin
       sink.stall[c] = 0;
       sink.free_places[c] = sink.places[c] - sink.occupied[c] - sink.granted[c];
-      source.hold_from(c, '1);
+      if (!search_stop_at_s[c]) begin
+        source.hold_from(c, '1);
+      end
     end
   end
   $display("ALIGN %0d channels released at symbol %0d in cycle %0d", members, common, cycle);
@@ -404,11 +439,13 @@ function automatic longint search_last_init(input int unsigned channel);
   return -1;
 endfunction
 
-// Every symbol from the seed symbol of the last initialization on must be
-// seeded, and SEED must show that symbol's bin.
+// The seed symbol of the last initialization must set seeded exactly when
+// the channel was unlocked at its start, and the flag must be clear before
+// it. The bin itself is the model's, which the symbols and SEED compare.
 function automatic void search_check_seeded(input int unsigned channel);
   longint first;
   longint at;
+  bit unlocked;
   first = search_last_init(channel);
   if (first < 0) begin
     acq_fail($sformatf("channel %0d: no initialization in the trace", channel));
@@ -419,13 +456,15 @@ function automatic void search_check_seeded(input int unsigned channel);
     acq_fail($sformatf("channel %0d: the run ends before the seed symbol %0d", channel, at));
     return;
   end
-  if (!board.trace[channel][at].state.seeded || (at > 0 && board.trace[channel][at-1].state.seeded))
+  unlocked = !board.trace[channel][at-1].state.locked;
+  if (board.trace[channel][at].state.seeded != unlocked || board.trace[channel][at-1].state.seeded)
       begin
-    acq_fail($sformatf("channel %0d: seeded flag not set exactly at the seed symbol %0d", channel,
-                       at - first));
+    acq_fail($sformatf("channel %0d: seeded %0d at the seed symbol %0d with locked %0d before it",
+                       channel, board.trace[channel][at].state.seeded, at - first, !unlocked));
   end
-  $display("MEASURE ch%02d seed symbol %0d after initialization at %0d, bin %0d", channel,
-           at - first, first, board.trace[channel][at].state.seed_bin);
+  $display("MEASURE ch%02d seed symbol %0d after initialization at %0d, locked before %0d, seeded %0d, bin %0d",
+           channel, at - first, first, !unlocked, board.trace[channel][at].state.seeded,
+           board.trace[channel][at].state.seed_bin);
 endfunction
 
 // ==========================================================================
@@ -515,15 +554,57 @@ function automatic longint unsigned stale_lead(input stale_kind_e kind);
   return kind inside {STALE_ENABLE, STALE_RESET} ? STALE_RESET_LEAD : STALE_PICK_LEAD;
 endfunction
 
+// Both step sizes at their largest, or back to the channel's own
+task automatic stale_diverge(input int unsigned channel, input bit on);
+  logic [31:0] cfg1;
+  longint unsigned applied;
+  cfg1 = stim[channel].cfg1;
+  if (on) begin
+    cfg1[4:0]  = MU_DIVERGE;
+    cfg1[12:8] = MU_DIVERGE;
+  end else begin
+    cfg1[4:0]  = stim[channel].case_cfg1[4:0];
+    cfg1[12:8] = stim[channel].case_cfg1[12:8];
+  end
+  if (on) begin
+    stale_declare_base[channel] = declare_count[channel];
+  end
+  acq_commit(channel, stim[channel].cfg0, cfg1, stim[channel].cfg2, applied);
+  $display("COMMIT channel %0d step sizes %0d and %0d at symbol %0d", channel, cfg1[4:0],
+           cfg1[12:8], applied);
+endtask
+
+// Waits for the declaration that the divergence forces, then restores the
+// step sizes before the hold after the reacquire ends. The declaration
+// lands at the pick after the declaring symbol.
+task automatic stale_await_declare(input int unsigned channel, output longint unsigned landed,
+                                   output longint unsigned age);
+  longint unsigned waits;
+  waits = 0;
+  while (declare_count[channel] == stale_declare_base[channel] || declare_open[channel]) begin
+    @(tick);
+    waits++;
+    if (waits > STALE_DECLARE_TIMEOUT) begin
+      fail($sformatf("channel %0d was not declared after its step sizes diverged", channel));
+    end
+  end
+  landed = declare_pick_cycle[channel];
+  age = declare_pick_index[channel] - init_index[channel];
+  init_index[channel] = declare_pick_index[channel];
+  stale_diverge(channel, 1'b0);
+endtask
+
 // Applies one initialization of the kind and returns the cycle of the pick
-// that applies it
+// that applies it and the age it lands at
 task automatic stale_apply(input int unsigned channel, input stale_kind_e kind,
-                           output longint unsigned landed);
+                           input stale_when_e when, output longint unsigned landed);
   longint unsigned applied;
   longint unsigned waits;
+  longint unsigned age;
   logic [31:0] cfg0;
-  bit found;
+  stale_case_t record;
 
+  age = search_age(channel);
   case (kind)
     STALE_ENABLE, STALE_RESET: begin
       if (kind == STALE_ENABLE) begin
@@ -547,38 +628,53 @@ task automatic stale_apply(input int unsigned channel, input stale_kind_e kind,
     end
     STALE_REACQ: begin
       reacq_tracked(channel, applied);
+      age = applied - init_index[channel];
       landed = reacq_pick_cycle[channel];
     end
     STALE_MODE: begin
       cfg0 = stim[channel].cfg0;
       cfg0[21:20] = 2'(LOOP_AUTO_GAIN1);
       acq_commit(channel, cfg0, stim[channel].cfg1, stim[channel].cfg2, applied);
+      age = applied - init_index[channel];
       init_index[channel] = applied;
       landed = commit_pick_cycle[channel];
     end
-    default: begin
+    STALE_QAM: begin
       cfg0 = stim[channel].cfg0;
       cfg0[18:16] = 3'(QAM64);
       acq_commit(channel, cfg0, stim[channel].cfg1, stim[channel].cfg2, applied);
+      age = applied - init_index[channel];
       landed = commit_pick_cycle[channel];
       cfg0[18:16] = 3'(stim[channel].qam_code());
       acq_commit(channel, cfg0, stim[channel].cfg1, stim[channel].cfg2, applied);
       init_index[channel] = applied;
     end
+    default: begin
+      if (when == STALE_IN_CAPTURE) begin
+        stale_diverge(channel, 1'b1);
+      end
+      stale_await_declare(channel, landed, age);
+    end
   endcase
-  $display("STALE ch%02d %s %s landed at cycle %0d", channel, kind.name(),
-           stale_when[channel].name(), landed);
+  record.channel = channel;
+  record.kind = kind;
+  record.when = when;
+  record.landed = longint'(landed);
+  record.age = age;
+  stale_cases.push_back(record);
+  $display("STALE ch%02d %s %s landed at cycle %0d", channel, kind.name(), when.name(), landed);
 endtask
 
 task automatic test_search_stale();
   bit done[NUM_CHANNELS];
+  bit second_done[NUM_CHANNELS];
   bit pending;
   longint unsigned t0;
   longint unsigned at[NUM_CHANNELS];
   longint unsigned landed;
   longint unsigned low;
   longint unsigned high;
-  longint unsigned waits;
+  int unsigned placed;
   longint first_init;
   longint lock_at;
   int order[$];
@@ -586,23 +682,31 @@ task automatic test_search_stale();
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     done[c] = stale_when[c] != STALE_IN_CAPTURE;
+    second_done[c] = !stale_has_second[c];
   end
-  $display("NOTE a declaration cannot land on a search: searching symbols run no lock detector");
   search_check_reset_registers();
   acq_start();
 
-  // During the capture
+  // During the capture, and the divergence of the declaring group members
+  // just past the window start before S
   do begin
     @(tick);
     pending = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (search_member[c] && stale_kind[c] == STALE_DECLARE && !done[c]) begin
+        pending = 1'b1;
+        if (search_age(c) >= STALE_DIVERGE_LAST) begin
+          stale_diverge(c, 1'b1);
+          done[c] = 1'b1;
+        end
+        continue;
+      end
       if (done[c]) begin
         continue;
       end
       pending = 1'b1;
       if (search_age(c) >= STALE_CAPTURE_AGE) begin
-        stale_apply(c, stale_kind[c], landed);
-        search_landed[c] = longint'(landed);
+        stale_apply(c, stale_kind[c], STALE_IN_CAPTURE, landed);
         done[c] = 1'b1;
       end
     end
@@ -612,14 +716,34 @@ task automatic test_search_stale();
   search_align(NUM_CHANNELS, 0);
   t0 = search_first_retire();
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-    if (stale_when[c] == STALE_IN_SERVICE) begin
+    if (stale_when[c] == STALE_IN_SERVICE && stale_kind[c] != STALE_DECLARE) begin
       low = SEARCH_PATH_MAX + 64'(search_position[c]) * SEARCH_SERVICE_MAX;
       high = 64'(search_position[c] + 1) * SEARCH_SERVICE_MIN;
       at[c] = t0 + (low + high) / 2 - stale_lead(stale_kind[c]);
+      if (low >= high) begin
+        at[c] = t0 + low + 8 - stale_lead(stale_kind[c]);
+      end
       order.push_back(c);
-    end else if (stale_when[c] == STALE_IN_QUEUE) begin
+    end else if (stale_when[c] == STALE_IN_QUEUE && stale_kind[c] != STALE_DECLARE) begin
       at[c] = t0 + STALE_QUEUED_AT + STALE_QUEUED_STEP * 64'(c % 5) - stale_lead(stale_kind[c]);
       order.push_back(c);
+    end
+  end
+
+  // The declarations of S itself: queued at once, and in service once the
+  // held channel gets its samples again
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c] && stale_kind[c] == STALE_DECLARE && stale_when[c] == STALE_IN_QUEUE) begin
+      stale_apply(c, STALE_DECLARE, STALE_IN_QUEUE, landed);
+    end
+  end
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_stop_at_s[c]) begin
+      if (cycle < t0 + STALE_DECLARE_AT) begin
+        wait_cycle(t0 + STALE_DECLARE_AT);
+      end
+      source.hold_from(c, '1);
+      stale_apply(c, STALE_DECLARE, STALE_IN_SERVICE, landed);
     end
   end
   order.sort() with (at[item]);
@@ -627,18 +751,24 @@ task automatic test_search_stale();
     if (cycle < at[order[k]]) begin
       wait_cycle(at[order[k]]);
     end
-    stale_apply(order[k], stale_kind[order[k]], landed);
-    search_landed[order[k]] = longint'(landed);
+    stale_apply(order[k], stale_kind[order[k]], stale_when[order[k]], landed);
   end
 
-  // Until every channel has held lock after its last initialization
-  waits = 0;
+  // Second cases during the capture, and every channel held in lock
   do begin
     @(tick);
     pending = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (stim[c] != null && !(acq_lock_shown[c] && acq_beats[c] - acq_lock_since[c] >= STALE_HELD
-          && search_age(c) > SEARCH_SEED_AGE)) begin
+      if (!second_done[c]) begin
+        pending = 1'b1;
+        if (stale_second[c] == STALE_DECLARE && search_age(c) >= STALE_DIVERGE_AGE
+            || stale_second[c] != STALE_DECLARE && search_age(c) >= STALE_CAPTURE_AGE) begin
+          stale_apply(c, stale_second[c], STALE_IN_CAPTURE, landed);
+          second_done[c] = 1'b1;
+        end
+      end else if (stim[c] != null && !(acq_lock_shown[c]
+                   && acq_beats[c] - acq_lock_since[c] >= STALE_HELD
+                   && search_age(c) > SEARCH_SEED_AGE)) begin
         pending = 1'b1;
       end
     end
@@ -646,47 +776,56 @@ task automatic test_search_stale();
   search_stop_sources();
   acq_finish();
 
-  // Placement of each case
-  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-    if (stale_when[c] == STALE_NONE) begin
-      continue;
-    end
+  // Placement of each case. The in-service and queued windows rest on the
+  // bounds of the service time, so a case outside them is reported, and a
+  // case outside the capture fails.
+  placed = 0;
+  foreach (stale_cases[k]) begin
     how = "exact";
-    case (stale_when[c])
+    case (stale_cases[k].when)
       STALE_IN_SERVICE: begin
-        low = search_s_retire[c] + SEARCH_PATH_MAX;
-        if (search_position[c] != 0) begin
-          low = t0 + SEARCH_PATH_MAX + 64'(search_position[c]) * SEARCH_SERVICE_MAX;
+        low = search_s_retire[stale_cases[k].channel] + SEARCH_PATH_MAX;
+        if (search_position[stale_cases[k].channel] != 0) begin
+          low = t0 + SEARCH_PATH_MAX + 64'(search_position[stale_cases[k].channel]) * SEARCH_SERVICE_MAX;
         end
-        high = t0 + 64'(search_position[c] + 1) * SEARCH_SERVICE_MIN;
-        $display("PLACE ch%02d %s in service: position %0d, landed %0d cycles after the first S, window %0d to %0d",
-                 c, stale_kind[c].name(), search_position[c], search_landed[c] - longint'(t0),
-                 low - t0, high - t0);
-        if (search_landed[c] <= longint'(low) || search_landed[c] >= longint'(high)) begin
-          how = "outside the window";
-          acq_fail($sformatf("channel %0d %s landed outside its in-service window", c,
-                             stale_kind[c].name()));
+        high = t0 + 64'(search_position[stale_cases[k].channel] + 1) * SEARCH_SERVICE_MIN;
+        if (stale_cases[k].landed <= longint'(low) || stale_cases[k].landed >= longint'(high)) begin
+          how = "outside the in-service window";
         end
       end
       STALE_IN_QUEUE: begin
-        high = t0 + 64'(search_position[c]) * SEARCH_SERVICE_MIN;
-        $display("PLACE ch%02d %s queued: position %0d, landed %0d cycles after the first S, service starts at %0d or later",
-                 c, stale_kind[c].name(), search_position[c], search_landed[c] - longint'(t0),
-                 high - t0);
-        if (search_landed[c] <= longint'(search_s_retire[c] + SEARCH_PATH_MAX)
-            || search_landed[c] >= longint'(high)) begin
-          how = "outside the queue";
-          acq_fail($sformatf("channel %0d %s landed outside its queued time", c,
-                             stale_kind[c].name()));
+        low = search_s_retire[stale_cases[k].channel];
+        high = t0 + 64'(search_position[stale_cases[k].channel]) * SEARCH_SERVICE_MIN;
+        if (stale_cases[k].landed <= longint'(low) || stale_cases[k].landed >= longint'(high)) begin
+          how = "outside the queued time";
         end
       end
       default: begin
-        $display("PLACE ch%02d %s during the capture at age %0d", c, stale_kind[c].name(),
-                 STALE_CAPTURE_AGE);
+        low = SEARCH_START_RESET;
+        high = SEARCH_CAPTURE_END;
+        if (stale_cases[k].age < low || stale_cases[k].age > high) begin
+          how = "outside the capture";
+        end
       end
     endcase
+    $display("PLACE ch%02d %s %s: position %0d, landed %0d cycles after the first S (age %0d), window %0d to %0d, %s",
+             stale_cases[k].channel, stale_cases[k].kind.name(), stale_cases[k].when.name(),
+             search_position[stale_cases[k].channel], stale_cases[k].landed - longint'(t0),
+             stale_cases[k].age, stale_cases[k].when == STALE_IN_CAPTURE ? low : low - t0,
+             stale_cases[k].when == STALE_IN_CAPTURE ? high : high - t0, how);
+    placed += how == "exact" ? 1 : 0;
+    if (how == "outside the capture") begin
+      acq_fail($sformatf("channel %0d %s landed %s", stale_cases[k].channel,
+                         stale_cases[k].kind.name(), how));
+    end
+  end
+  $display("MEASURE stale_cases_placed_exactly %0d of %0d", placed, stale_cases.size());
 
-    // Acquisition after the last initialization
+  // Acquisition after the last initialization
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
     first_init = search_last_init(c);
     lock_at = -1;
     for (longint k = first_init; k >= 0 && k < longint'(board.trace[c].size()); k++) begin
@@ -695,12 +834,12 @@ task automatic test_search_stale();
         break;
       end
     end
-    $display("OUTCOME ch%02d %s %s placement %s, lock %0d symbols after the last initialization, declarations %0d",
-             c, stale_kind[c].name(), stale_when[c].name(), how,
+    $display("OUTCOME ch%02d %s %s, lock %0d symbols after the last initialization, declarations %0d",
+             c, stale_kind[c].name(), stale_when[c].name(),
              lock_at < 0 ? -1 : lock_at - first_init, acq_declares(c));
     if (lock_at < 0 || lock_at - first_init > longint'(ACQ_LOCK_LIMIT)) begin
-      acq_fail($sformatf("channel %0d (%s %s) did not lock within %0d symbols of its last initialization",
-                         c, stale_kind[c].name(), stale_when[c].name(), ACQ_LOCK_LIMIT));
+      acq_fail($sformatf("channel %0d did not lock within %0d symbols of its last initialization",
+                         c, ACQ_LOCK_LIMIT));
     end
   end
   search_check_seed_registers();

@@ -234,6 +234,10 @@ module tb_sal_demod;
   longint unsigned        commit_pick_cycle     [NUM_CHANNELS];
   longint unsigned        commit_pick_index     [NUM_CHANNELS];
 
+  longint unsigned        declare_count         [NUM_CHANNELS];
+  bit                     declare_open          [NUM_CHANNELS];
+  longint unsigned        declare_pick_cycle    [NUM_CHANNELS];
+  longint unsigned        declare_pick_index    [NUM_CHANNELS];
   bit                     reacq_open            [NUM_CHANNELS];
   longint unsigned        reacq_cycle           [NUM_CHANNELS];
   longint unsigned        reacq_pick_cycle      [NUM_CHANNELS];
@@ -254,6 +258,11 @@ module tb_sal_demod;
           commit_pick_cycle[c] = cycle;
           commit_pick_index[c] = pick_count[c];
         end
+        if (declare_open[c]) begin
+          declare_open[c] = 1'b0;
+          declare_pick_cycle[c] = cycle;
+          declare_pick_index[c] = pick_count[c];
+        end
         if (reacq_open[c] && cycle > reacq_cycle[c]) begin
           reacq_open[c] = 1'b0;
           reacq_pick_cycle[c] = cycle;
@@ -268,6 +277,10 @@ module tb_sal_demod;
       if (harness.dut.retire.valid && harness.dut.retire.channel == chan_t'(c)) begin
         in_flight[c] = 1'b0;
         last_retire[c] = cycle;
+        if (harness.dut.retire.declare === 1'b1) begin
+          declare_count[c]++;
+          declare_open[c] = 1'b1;
+        end
       end
       if (harness.dut.sample_req.valid && harness.dut.sample_req.channel == chan_t'(c)) begin
         pass_known[c] = 1'b1;
@@ -1628,6 +1641,10 @@ module tb_sal_demod;
       init_index[c] = 0;
       reacq_open[c] = 1'b0;
       reacq_cycle[c] = 0;
+      declare_count[c] = 0;
+      declare_open[c] = 1'b0;
+      declare_pick_cycle[c] = 0;
+      declare_pick_index[c] = 0;
       reacq_pick_cycle[c] = 0;
       reacq_pick_index[c] = 0;
       for (int unsigned r = 0; r < 3; r++) begin
