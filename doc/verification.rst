@@ -215,13 +215,14 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        ``SEED`` matches the model, and channels 1 to 15 are identical to
        solo runs of their case
    * - ``top_search_stale``
-     - enable, per-channel reset, ``REACQ`` and committed changes of loop
-       mode and constellation, each landed during a capture, while the
-       request is queued behind other channels' requests and while it is in
-       service: every symbol matches the model, ``SEED`` matches it, and
+     - enable, per-channel reset, ``REACQ``, a declaration (forced by tap
+       saturation, with auto reacquire) and committed changes of loop mode
+       and constellation, each landed during a capture, while the request
+       is queued behind other channels' requests and while it is in
+       service: every symbol matches the model, ``SEED`` matches it, the
+       seed symbol seeds exactly the channels unlocked at its start, and
        every channel locks within 6,500 symbols of its last initialization.
-       A declaration cannot land on a search, because a searching symbol
-       runs no lock detector
+       Each case's landing is printed against its window
    * - ``top_paper``
      - ACQ mode for 20,000 symbols: every output symbol matches the model, and
        the model's phase accumulator equals the running sum of its detector

@@ -422,7 +422,7 @@ task automatic search_check_seed_registers();
     apb_read(seed_reg(c), data);
     $display("MEASURE ch%02d seed_register 0x%03h model seeded %0d bin %0d", c, data[8:0],
              state.seeded, state.seed_bin);
-    if (data[8] !== state.seeded || (state.seeded && data[7:0] !== 8'(state.seed_bin))) begin
+    if (data[8] !== state.seeded || data[7:0] !== 8'(state.seed_bin)) begin
       acq_fail($sformatf("SEED of channel %0d reads 0x%03h, model seeded %0d bin %0d", c,
                          data[8:0], state.seeded, state.seed_bin));
     end
