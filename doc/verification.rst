@@ -310,6 +310,12 @@ tests of the known-issue list are left out, because they stop on their first
 failed check before the coverage data is written.
 Exclusions, each with its reason, are in ``dv/coverage/exclusions.txt``, and
 cover points that no written test reaches yet are in ``dv/coverage/unmet.txt``.
+The cover points of the top level include a completed search capture and a
+seed applied to an unlocked channel. A request made stale while it waits or
+while it is in service is not a top-level cover point, because no test of the
+coverage set reinitializes a channel at that moment for sure. The
+``sal_freq_search`` testbench makes such requests on purpose (47 in its
+fixed-seed run) and checks each of them.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the RTL and runs the row's test. The rows are deliberate test bugs, drawn once

@@ -9,6 +9,7 @@
 // retire carries none. A channel has at most one symbol in flight.
 qam_e                    cover_qam       [NUM_CHANNELS];
 logic                    cover_was_locked[NUM_CHANNELS];
+logic                    cover_was_seeded[NUM_CHANNELS];
 logic [NUM_CHANNELS-1:0] cover_in_flight;
 logic                    cover_beat_sent;
 logic [NUM_CHANNELS-1:0] cover_blocked;
@@ -33,6 +34,7 @@ always @(posedge harness.clk) begin
   if (harness.dut.slot.valid) begin
     cover_qam[harness.dut.slot.channel] <= harness.dut.slot.ctl.cfg.qam;
     cover_was_locked[harness.dut.slot.channel] <= harness.dut.slot.state.locked;
+    cover_was_seeded[harness.dut.slot.channel] <= harness.dut.slot.state.seeded;
   end
   cover_blocked <= harness.dut.egress_events.blocked;
   if (harness.m_axis_tvalid && harness.m_axis_tready) begin
@@ -72,6 +74,17 @@ cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
 cover_tap_saturation :
 cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
   harness.dut.retire.valid && harness.dut.retire.sat_count != '0);
+
+// ============================================================================
+// Frequency search
+// ============================================================================
+cover_search_completed :
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.capture_wr.valid && harness.dut.capture_wr.last);
+cover_seed_applied :
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.retire.valid && harness.dut.retire.state.seeded
+  && !cover_was_seeded[harness.dut.retire.channel]);
 
 // ============================================================================
 // Egress, resets and credits

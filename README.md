@@ -19,7 +19,11 @@ processes a symbol every three cycles.
                                            Equalizer engine --> Carrier and slicer --> Egress --> m_axis
                                            32 complex lanes     CORDIC, slicer,         queues,   (symbols,
                                                                 detector, lock          credits    lock)
-                                                                                          ^
+                                                                  |      ^                ^
+                                                         capture  v      | seed           |
+                                                                Frequency search          |
+                                                                capture RAM, FFT,         |
+                                                                seed table                |
  APB <--> Control: shadow and active configuration,                       sink credits ---+
           admission, counters, interrupt                                               --> irq
 ```
@@ -47,6 +51,13 @@ processes a symbol every three cycles.
   degrees that catch a converged constellation off the grid, and automatic
   reacquisition of the declaring channel. A committed change of loop mode or
   constellation reacquires the channel.
+- Frequency search for the automatic loop modes: the fourth power of each
+  channel's equalizer output (plain or ring-weighted) is captured over 1,024
+  symbols, one shared 256-point FFT engine finds the peak bin, and a channel
+  that has not locked restarts its loop from that offset at a fixed symbol,
+  704 symbols after its capture, so its output is independent of the other
+  channels. A per-channel search epoch keeps a stale request or result from
+  being applied.
 - AXI4-Stream symbol output with hard level indices, 12-bit soft I/Q and lock,
   per-channel sink credits, block timeout and drop counting.
 - APB4 registers with shadowed configuration applied at a symbol boundary, and
@@ -84,9 +95,9 @@ Outside continuous integration:
 
 | Target | What it does |
 |---|---|
-| `make acquire` | the sixteen-channel acquisition set, lock times, every symbol checked |
+| `make acquire` | the acquisition set and its two extra seed sets, sixteen channels each, lock times, every symbol checked |
 | `make ser` | post-lock SER at 15, 16 and 17 dB, sixteen channels at once |
-| `make paper`, `make edge`, `make qam` | paper-mode flags against the floating-point model one symbol at a time, the capture edge at 8 Msym/s, other constellations |
+| `make paper`, `make edge`, `make qam` | paper-mode flags against the floating-point model one symbol at a time, the capture edge at 8 Msym/s in ACQ, AUTO and AUTO_GAIN1, the other-constellation set with its lock budgets |
 | `make synth` | full-size synthesis and pre-placement timing on ASAP7 |
 | `make pnr SAL_UNIT=unit` | layout of the block or one unit with the stock OpenROAD flow, at the reduced size of `syn/config.mk` where one is set (`SAL_PARAMS=` gives the full size) |
 | `make netlist-x`, `make netlist-test`, `make netlist-rtl` | the netlist of `make synth` in Icarus Verilog, from X and against the model's symbols on two channels, and the same netlist testbench on the RTL in Verilator |
@@ -94,11 +105,8 @@ Outside continuous integration:
 
 ## Measured Results
 
-Each figure below was measured by the make target named with it. Figures of
-`make acquire`, `make qam` and `make ser` come from the design before the last
-lock detector change (the eps-variance shift, `tracking` at a declaration and
-the turned trial points), which acts only in the gain-one loop forms or after a
-declaration, and were not measured again after it.
+Each figure below was measured by the make target named with it, on the
+design with the frequency search unless the row says otherwise.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -113,9 +121,13 @@ declaration, and were not measured again after it.
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
 | Eligible-to-issue wait, overtake bound and context ownership, four channels | proved | proved without a depth bound (PDR) for the wait and the overtake bound, k-induction at depth 8 for ownership | `make formal` |
-| Blind acquisition, acquisition set of sixteen runs (documents' channel, -130 to +130 kHz) | every run within 6,500 symbols | 14 of 16; worst 5,247, median 4,159 symbols; misses at -115 and -60 kHz | `make acquire` |
-| The same set on the floating-point model | every run within 6,500 symbols | 15 of 16; worst 6,399, median 3,903; miss at -130 kHz | `sal_float_model.py` |
-| Shortened acquisition run, eight channels | at least four lock | six of eight | `make test` (`top_acquire`) |
+| Blind acquisition, acquisition set and two extra seed sets (documents' channel, -130 to +130 kHz, 48 runs) | every run within 6,500 symbols | 44 of 48: `acq16` 15 of 16 (worst 5,887, median 3,775, miss at -100 kHz), `acq16_b` 15 of 16 (worst 3,775, median 3,263, miss at +100 kHz), `acq16_c` 14 of 16 (worst 6,015, median 3,455, misses at +-80 kHz); every symbol equal to the model | `make acquire` |
+| The same 48 runs on the floating-point model | every run within 6,500 symbols | 44 of 48, worst 6,079, median 3,487 | `sal_float_model.py` |
+| The same 48 runs on the floating-point model with the search as first planned (loop frozen, taps held, ring weights) | | 32 of 48, median 5,919 | `sal_float_model.py` |
+| Shortened acquisition run, eight channels, -130 to +130 kHz | every channel locks within 6,500 symbols | eight of eight, worst 5,823, median 4,543 | `make test` (`top_acquire`) |
+| Frequency search service time per request, 256-point FFT and peak | at most 1,280 cycles | 1,207 cycles | `make test` (`sal_freq_search`) |
+| Sixteen requests at once behind one in service, request to seed | within `L` = 704 symbols at 33 cycles (23,172 cycles) | 19,267 cycles worst | `make test` (`sal_freq_search`) |
+| FFT peak and seed against the class model: random captures, a tone in every bin of both signs, full scale, ties, stale requests | every request | 649 requests, every bin and epoch equal | `make test` (`sal_freq_search`) |
 | SNR at SER 1e-3, 32-QAM after lock, RTL against the floating-point model | within 0.3 dB | 16.22 dB against 16.13 dB, 0.09 dB apart | `make ser` |
 | False lock declared after the input turns to noise or 16-QAM | within 2,000 symbols | 447 and 640 symbols | `make test` (`top_false_lock`) |
 | Locked channel given a 72-degree taps state, AUTO and AUTO_GAIN1 | declared or back on the grid within 2,000 symbols | back on the grid after 576 and 320 symbols | `make test` (`top_false_lock`) |
@@ -142,86 +154,75 @@ declaration, and were not measured again after it.
 
 ## Known Issues
 
-- Blind acquisition misses its target: 14 of the 16 runs of the acquisition
-  set lock within 6,500 symbols in RTL (`make acquire`, misses at -115 and
-  -60 kHz), and 15 of 16 on the floating-point model (miss at -130 kHz). The
-  limit is the frequency pull-in of the decision-directed loop near the
-  capture bound, not the equalizer. A constant-modulus start of the equalizer
-  was tried on the floating-point model: it opens the eye within 256 to 512
-  symbols, but locks 45 of 48 runs over the acquisition set and two more seed
-  sets, as the present design does. A frequency seed taken from a
-  ring-weighted fourth power of the equalizer output over 1,000 symbols,
-  found by a search of 450 candidate offsets, locked all 48 runs within 3,007
-  symbols and acquired 64-QAM on the documents' channel, but such a search
-  over stored symbols has no form that meets the design rules here. Lag
-  differentials of the same fourth power err by up to 46 degrees per symbol,
-  and a swept integrator locked 3 and 4 of 16.
-- A 72-degree taps state forced at symbol 1,000 of acquisition is neither
-  declared nor back on the grid within 2,000 symbols (`top_false_acq`, known
-  failure). The equalizer has not converged at symbol 1,000, so the turned
-  taps are another unconverged state, which slices as badly at every trial
-  angle as on the grid. The rotated-grid statistic therefore does not see it,
-  and the plateau rule cannot be armed that early without restarting runs of
-  the acquisition set. A converged state kept from locking and then turned
-  goes back to the grid (`top_false_conv`), so no top-level test reaches the
-  rotated-grid rule before lock; the engine test (`sal_engine`) does.
-- The gain-one modes (ACQ, AUTO_GAIN1) do not acquire the documents' channel
-  above about 20 kHz on the floating-point model, and ACQ shows cycle slips
-  even at 0 Hz, because the gain-one loop passes detector noise straight into
-  the phase. Three tests fail on it. In `top_acq_lag72` two of six channels
-  (+-130 kHz) never hold lock, and a 72-degree state forced after lock at
-  +100 kHz is declared 4,608 symbols after onset and at -100 kHz not at all.
-  In `top_declare_gain1` the relocks after a declaration are declared again
-  or lock off the grid. In `top_mode_change` the channel committed from AUTO
-  to AUTO_GAIN1 at +130 kHz never acquires and is declared by the plateau
-  rule before a relock, which the test plan forbids. That test passed before
-  the AGC rounding, because the channel then did not relock within the run.
+- Blind acquisition misses its target: 44 of the 48 runs of the acquisition
+  set and its two extra seed sets lock within 6,500 symbols in RTL
+  (`make acquire`) and 44 of 48 on the floating-point model. This is the
+  second design of the frequency search. The first, as planned (loop frozen
+  and taps held at the centre spike until the seed, ring-weighted fourth
+  power), locked 32 of 48 on the floating-point model, because the held taps
+  leave the documents' echoes in the capture and their interference moves
+  symbols across ring boundaries. The search now runs beside a normal
+  acquisition and seeds only a channel still unlocked at its seed symbol,
+  with the plain fourth power. Its capture of 1,024 symbols is still too
+  short on this channel: even on ideal on-time samples only 27 of the 48
+  peaks fall within one bin of the true offset. The four misses are declared
+  by the plateau rule and do not relock within 8,000 symbols.
+- 64-, 128- and 256-QAM do not acquire at the reset configuration (the
+  floating-point model: 16-QAM eight of eight, 64-, 128- and 256-QAM none of
+  eight each on `qam_set` and `qam_set_hi`, each declared by the plateau rule
+  about every 5,900 symbols). The search finds the offset of six of the eight
+  64-QAM and 256-QAM runs within one bin, but the equalizer does not open the
+  eye on these channels. The plateau rule therefore restarts these runs,
+  against design review finding 35, and its reset values (`PLATEAU_ARM` at
+  most 4,095, horizon at most 4) cannot hold it off past 13,000 symbols.
+- The ring weights of the fourth power (`SEARCH_RING`) help only where the
+  eye is open before the equalizer converges, and reset to off.
+- The capture length is fixed at 1,024 symbols and the register field is an
+  enable (`SEARCH_EN`), not a length, because a shorter capture would let a
+  channel queue a second request before its first is served, which breaks
+  the queue depth and the bound on `L`.
+- `top_false_acq` fails: with the taps turned by 72 degrees at symbol 1,000,
+  channels 0, 1 and 3 are declared once and do not lock within 6,500 symbols.
+- `top_false_hiqam` fails: the 256-QAM channels never hold lock, so their
+  false states are never formed, and the 64-QAM channels turned 72 degrees
+  after lock are not declared within 2,000 symbols.
+- The gain-one modes (ACQ, AUTO_GAIN1) remain weak. In `top_acq_lag72`
+  (60 to 100 kHz) a 72-degree state after lock is declared 4,608 symbols
+  after onset on one channel and not at all on three. In `top_declare_gain1`
+  a channel never holds lock and a relock after a noise burst is declared
+  again and sits 26.6 degrees off the grid.
+- `top_mode_change` stops on its watchdog after the last commits, before every
+  channel has relocked.
+- `top_search_backlog` and `top_search_stale` stop in their own set-up: the
+  testbench's alignment of the sixteen channels to one capture-completing
+  symbol misses by one to five symbols on channel 0, so neither test reaches
+  its checks. Their checks of findings 31 and 34 are therefore not run at the
+  top level; the `sal_freq_search` unit test covers both at the unit.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
-  to one) is checked by the model check and the engine test only, because no
-  top-level test declares a TRK channel with `auto_reacq` clear.
-- 64-, 128- and 256-QAM do not acquire the documents' channel within 8,000
-  symbols, in RTL (`make qam`) or on the floating-point model, at any offset
-  from 0 to +-100 kHz. Its echoes leave an interference of 1.02, 1.43 and
-  2.06 grid units rms per axis on these constellations, so the eye is closed
-  and the decision-directed carrier loop cannot pull in before the equalizer
-  opens the eye. With the echoes weakened, 64-QAM acquires at 0 and +-20 kHz
-  and 128-QAM without echo, and with the floating-point model's settings for
-  the channel (`acq_qam_set`) all eight 128- and 256-QAM runs acquire. 256-QAM
-  at the reset settings does not acquire even without echo.
-- At the capture edge of 8 Msym/s (pi/18 times the rate, 222.2 kHz) AUTO
-  locks six of the eight runs in RTL and six on the floating-point model, but
-  not the same six, and ACQ holds lock on none (`make edge`). Capture is
-  therefore not a clean function of the offset near the bound, and the
-  specification does not yet state the outcome on each side.
+  to one) is checked by the model check and the engine test only.
+- The seed of a channel that locks on its seed symbol (window mean added to
+  the seed) is in both models and the RTL and asserted, but no test reaches
+  it.
+- At the capture edge of 8 Msym/s the outcome per side and mode is measured
+  (`make edge`) but not yet stated in the specification.
 - SER 1e-3 falls at about 16.1 dB Eb/N0 on both the RTL and the
-  floating-point model, against the documents' 15 dB.
-- `make synth` and the netlist runs (`make netlist-x`, `make netlist-test`)
-  have not been repeated since the rotated-grid statistic (netlist runs), the
-  AGC rounding and the last lock detector change (all three). The last adds
-  twelve bits of state per channel and four multipliers to each trial slicer.
-- Four of the eight units are laid out: the scheduler, the egress and the
-  ingress at full size and the equalizer at its reduced size of six taps. The
-  ingress needed hand placement of its macros (`syn/sal_ingress_macros.tcl`)
-  and a 20 ps hold margin. The context (full size, 15 context RAM macros
-  placed by hand) failed its first run in clock tree repair, because every
-  input register and RAM data pin missed hold by up to 357 ps against the 50
-  ps minimum input delay, and 11,549 hold buffers reached the flow's limit;
-  its second run takes the inputs as launched 300 ps behind the clock tree
-  (`SAL_LAUNCH_LATENCY`), passed clock tree repair with 1,963 hold buffers and
-  was still in detailed routing, with 13,394 violations in its first repair
-  pass, when this list was written. The front end (66,739 cells),
-  control (54,968) and carrier (86,098 before the last lock detector change)
-  are over the machine's limit of about 60,000 cells and have no reduced size
-  defined. Cell counts are from the flow's synthesis of each unit.
-- The netlist passes one short test (`make netlist-test`, 120 symbols on each
-  of two channels), because Icarus Verilog runs it at about four cycles per
-  second. In an earlier run of that test, never repeated, one output beat was
-  reported with unknown bits although its printed value was the model's, and
-  the testbench then lost its place in that channel. It is not explained.
+  floating-point model, against the documents' 15 dB (`make ser`, design
+  before the frequency search, not repeated).
+- `make synth` of the design with the frequency search was started and had not
+  finished when this list was written; the synthesis and netlist figures in
+  the table are from earlier designs, and the netlist runs (`make netlist-x`,
+  `make netlist-test`) were not repeated.
+- Layouts: four of the ten units are laid out (scheduler, egress and ingress
+  at full size, the equalizer at six taps). The context at full size (51,351
+  cells, fifteen macros placed by hand) passed placement, clock tree (1,963
+  hold buffers) and global routing with no setup or hold violation after
+  repair, in its second attempt; detailed routing had not finished its first
+  pass after 43 minutes (80% with 6,877 violations) and was stopped. The
+  front end has a four-channel layout size (`NUM_FE_CHANNELS`) but was not
+  laid out. The control (54,968 cells), the carrier and the frequency search
+  were not laid out.
+- The netlist passes one short test (`make netlist-test`), on an older
+  netlist. An earlier run reported one output beat with unknown bits and
+  then lost its place in that channel; it is not explained.
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
-- Continuous integration took 55 minutes in its last run, against the aim of
-  half an hour, with a layout sharing the machine (see Use).
-- The model check runs on seed 1, which reaches every cover point of the
-  model testbench. Seed 2 matches on every symbol but reaches no rotated-grid
-  declaration.
