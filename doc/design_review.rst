@@ -42,7 +42,10 @@ the README.
        is a backstop. The revision of the automatic mode changed the rule, see
        finding 19.
      - ``top_false_lock`` (after lock); ``top_false_acq`` (during
-       acquisition, fails, see finding 19)
+       acquisition, corrected by the frequency-search review: a turn of an
+       unconverged equalizer must never lock off the grid and must lock on
+       the grid within 6,500 symbols; fails, three of six channels do not
+       lock in time)
    * - 2
      - Near the capture bound the gain-one loop's standing rotation makes a
        true lock and a 72-degree state look alike on decision-error power.
@@ -179,7 +182,8 @@ the README.
        reach the state forced at symbol 1,000, because the equalizer has not
        converged there and every trial angle slices as badly as the grid
        until lock. The miss is a known issue of the README.
-     - ``top_false_acq`` (fails), ``model_check``, ``make acquire``
+     - ``top_false_acq`` (corrected test, fails), ``top_false_conv``,
+       ``model_check``, ``make acquire``
    * - 20
      - A committed change of loop mode on a locked channel kept the loop state
        of the old mode, giving cycle slips (ACQ to TRK at 130 kHz) or a false
@@ -188,9 +192,9 @@ the README.
      - A committed change of loop mode or constellation reacquires the channel
        at its pick with the delay line kept. Rate, step size and gain changes
        apply with no reacquire.
-     - ``top_mode_change`` (every pair gives one reacquire, and every pair
-       but AUTO to AUTO_GAIN1 at +130 kHz no declaration before its relock,
-       see the README). An ACQ relock whose 256-symbol window reads 21 degrees
+     - ``top_mode_change`` (every mode path at 0 and +-130 kHz; fails, it
+       stops on its watchdog before every channel has relocked, see the
+       README). An ACQ relock whose 256-symbol window reads 21 degrees
        off the grid holds a quarter-turn slip, and every 64-symbol part of it
        sits on the grid, so the test judges each part.
    * - 21
@@ -311,8 +315,9 @@ the README.
        per 33 cycles, the scheduler's shortest turnaround rather than the
        36-cycle budget: 660 symbols, and ``L = 704``. The carrier asserts
        that the entry is present and current at the seed symbol.
-     - ``top_search_backlog``, ``sal_freq_search`` (sixteen requests at once,
-       service time measured against ``L``)
+     - ``sal_freq_search`` (sixteen requests at once behind one in service,
+       19,267 cycles worst against 23,172), ``top_search_backlog`` (fails in
+       its own set-up, see the README)
    * - 32
      - A 512-symbol capture on a plain 128-point grid lost about 8 dB of
        peak margin against the 1,000-symbol study that motivated the search.
@@ -343,8 +348,8 @@ the README.
        stale result. A capture read is issued only while its request is
        current, so a stale read never meets a new capture write and the RAM
        needs no collision exemption, which the plan had allowed.
-     - ``top_search_stale``, ``sal_freq_search`` (stale requests queued and
-       in service)
+     - ``sal_freq_search`` (stale requests queued and in service),
+       ``top_search_stale`` (fails in its own set-up, see the README)
    * - 35
      - An acquisition timeout of 8,192 symbols could restart 128- and
        256-QAM runs, which may take 13,000 symbols, and every restart now
@@ -352,5 +357,7 @@ the README.
      - medium
      - ``ACQ_TIMEOUT`` resets to 64 windows, counted from the seed, so the
        backstop is 16,384 symbols after it.
-     - ``make qam`` with declarations counted
+     - ``make qam`` with declarations counted. The timeout restarts no
+       run, but the plateau rule restarts every 64-, 128- and 256-QAM run,
+       which do not acquire (a known issue of the README).
 
