@@ -129,15 +129,15 @@ design with the frequency search unless the row says otherwise.
 | Sixteen requests at once behind one in service, request to seed | within `L` = 704 symbols at 33 cycles (23,172 cycles) | 19,267 cycles worst | `make test` (`sal_freq_search`) |
 | FFT peak and seed against the class model: random captures, a tone in every bin of both signs, full scale, ties, stale requests | every request | 649 requests, every bin and epoch equal | `make test` (`sal_freq_search`) |
 | SNR at SER 1e-3, 32-QAM after lock, RTL against the floating-point model | within 0.3 dB | 16.22 dB against 16.13 dB, 0.09 dB apart | `make ser` |
-| False lock declared after the input turns to noise or 16-QAM | within 2,000 symbols | 447 and 640 symbols | `make test` (`top_false_lock`) |
-| Locked channel given a 72-degree taps state, AUTO and AUTO_GAIN1 | declared or back on the grid within 2,000 symbols | back on the grid after 576 and 320 symbols | `make test` (`top_false_lock`) |
-| Tap saturation declared, locked and unlocked | within 2,000 symbols | 192 and 255 symbols | `make test` (`top_false_lock`) |
+| False lock declared after the input turns to noise or 16-QAM | within 2,000 symbols | passes; 447 and 640 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
+| Locked channel given a 72-degree taps state, AUTO and AUTO_GAIN1 | declared or back on the grid within 2,000 symbols | passes; back on the grid after 576 and 320 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
+| Tap saturation declared, locked and unlocked | within 2,000 symbols | passes; 192 and 255 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
 | 72-degree taps state at symbol 1,000 of acquisition | never locked off the grid, locked on the grid within 6,500 symbols | three of six lock within 6,500 symbols; channels 0, 1 and 3 are declared once and do not lock in time | `make test` (`top_false_acq`, known failure) |
 | Committed change of loop mode or constellation on a locked channel, every mode path at 0 and +-130 kHz | exactly one reacquire, no declaration before relock | the test stops on its watchdog before every channel has relocked | `make test` (`top_mode_change`, known failure) |
-| Noise on 128- and 256-QAM channels (and 32-QAM) in ACQ and AUTO_GAIN1 | every lock on noise declared within 2,000 symbols | no lock on any of ten channels in 6,500 symbols | `make test` (`top_noise_hiqam`) |
+| Noise on 128- and 256-QAM channels (and 32-QAM) in ACQ and AUTO_GAIN1 | every lock on noise declared within 2,000 symbols | no lock on any of ten channels in about 6,500 symbols, six declarations | `make test` (`top_noise_hiqam`) |
 | Declaration in AUTO_GAIN1 with `auto_reacq` clear, 100 to 130 kHz | back in gain-one form, relock held 2,000 symbols on the grid | relocks are declared again or lock off the grid; two of four channels never hold lock | `make test` (`top_declare_gain1`, known failure) |
 | 72-degree taps state after lock in ACQ, 60 to 100 kHz | declared within 2,000 symbols | one of four declared, 4,608 symbols after onset | `make test` (`top_acq_lag72`, known failure) |
-| 72-degree taps state at symbol 2,500 of a converged channel kept from locking (`LOCK_VAR` zero) | declared or back on the grid within 2,000 symbols | back on the grid on six of six, within 1,339 symbols | `make test` (`top_false_conv`) |
+| 72-degree taps state at symbol 2,500 of a converged channel kept from locking (`LOCK_VAR` zero) | declared or back on the grid within 2,000 symbols | passes; back on the grid on six of six, within 1,339 symbols on the design before the frequency search, not read again | `make test` (`top_false_conv`) |
 | Paper mode: phase accumulator equal to the running sum of detector outputs | every symbol | 20,000 of 20,000 | `make test` (`top_paper`) |
 | Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | 37,437 of 37,437; 515 boundary components, 21 of them differ; RTL flags and state equal to the model's on 20,000 of 20,000 symbols (`top_paper`) | `make paper` |
 | Capture edge at 8 Msym/s, +-215 and +-230 kHz (either side of pi/18 times the rate, 222.2 kHz), with and without echoes, eight channels per mode | outcome stated per side | AUTO locks eight of eight on both sides (2,559 to 7,551 symbols); AUTO_GAIN1 holds lock at the end on four of eight (+-215 and +230 kHz with echoes, -215 kHz without); ACQ holds lock on none; every symbol equal to the model | `make edge` |
