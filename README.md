@@ -141,9 +141,9 @@ design with the frequency search unless the row says otherwise.
 | Paper mode: phase accumulator equal to the running sum of detector outputs | every symbol | 20,000 of 20,000 | `make test` (`top_paper`) |
 | Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | 37,437 of 37,437; 515 boundary components, 21 of them differ; RTL flags and state equal to the model's on 20,000 of 20,000 symbols (`top_paper`) | `make paper` |
 | Capture edge at 8 Msym/s, +-215 and +-230 kHz (either side of pi/18 times the rate, 222.2 kHz), with and without echoes, eight channels per mode | outcome stated per side | AUTO locks eight of eight on both sides (2,559 to 7,551 symbols); AUTO_GAIN1 holds lock at the end on four of eight (+-215 and +230 kHz with echoes, -215 kHz without); ACQ holds lock on none; every symbol equal to the model | `make edge` |
-| 16-QAM at +-100 kHz, 64-, 128- and 256-QAM at +-100 kHz, documents' channel | each acquires | 16-QAM locks at 1,727 and 1,919 symbols; 64- to 256-QAM do not lock in 8,000 symbols | `make qam` (`acq_qam`) |
-| 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 6,847 symbols (one declaration), at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo at 6,079 and 7,039; 256-QAM at 0 kHz without echo does not lock | `make qam` (`acq_qam_mild`) |
-| 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | eight of eight; 128-QAM at 831 to 4,799 symbols, 256-QAM at 6,527 and 1,791 | `make qam` (`acq_qam_set`) |
+| Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight; 256-QAM none of eight; 45 plateau declarations before lock; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
+| 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 6,847 symbols (one declaration), at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo at 6,079 and 7,039; 256-QAM at 0 kHz without echo does not lock, on the design before the frequency search, not repeated (`make qam` stops at the first failing set) | `make qam` (`acq_qam_mild`) |
+| 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | eight of eight; 128-QAM at 831 to 4,799 symbols, 256-QAM at 6,527 and 1,791, on the design before the frequency search, not repeated (`make qam` stops at the first failing set) | `make qam` (`acq_qam_set`) |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.0% of lines, 98.4% of branches, twelve of twelve points | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +909.7 ps, no failing endpoint, on the design before the AGC rounding and the last lock detector change | `make synth` |
