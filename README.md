@@ -167,10 +167,10 @@ design with the frequency search unless the row says otherwise.
   short on this channel: even on ideal on-time samples only 27 of the 48
   peaks fall within one bin of the true offset. The four misses are declared
   by the plateau rule and do not relock within 8,000 symbols.
-- 64-, 128- and 256-QAM do not acquire at the reset configuration (the
-  floating-point model: 16-QAM eight of eight, 64-, 128- and 256-QAM none of
-  eight each on `qam_set` and `qam_set_hi`, each declared by the plateau rule
-  about every 5,900 symbols). The search finds the offset of six of the eight
+- 64-, 128- and 256-QAM do not acquire at the reset configuration: in RTL
+  (`make qam`) 16-QAM locks eight of eight, 64-QAM none, 128-QAM one and
+  256-QAM none of eight, with 45 plateau declarations before lock, and the
+  floating-point model gives the same picture (none of the 24). The search finds the offset of six of the eight
   64-QAM and 256-QAM runs within one bin, but the equalizer does not open the
   eye on these channels. The plateau rule therefore restarts these runs,
   against design review finding 35, and its reset values (`PLATEAU_ARM` at
