@@ -19,6 +19,13 @@ localparam longint unsigned SEARCH_GATE_SETTLE = 300;
 localparam longint unsigned SEARCH_GATE_TIMEOUT = 3000000;
 localparam longint unsigned SEARCH_AFTER_END = 4;
 
+// The members wait without sink credits for longer than the reset block
+// timeout, so the timeout is raised while the group is aligned. A blocked
+// member would drop its symbols and pick past its credits.
+localparam logic [11:0] REG_BLOCK_TIMEOUT = 12'h03C;
+localparam logic [31:0] SEARCH_BLOCK_TIMEOUT_RESET = 32'd1024;
+localparam logic [31:0] SEARCH_BLOCK_TIMEOUT_ALIGN = 32'h0000_FFFF;
+
 // Service time of one request. The upper bound is the specification's. The
 // lower bound is the capture read of 64 words and eight stages of 128
 // butterflies at one per cycle, with no drain. The request path from the
@@ -238,6 +245,18 @@ task automatic search_wait_still(input string what);
   end
 endtask
 
+// State of each member at a step of the alignment
+function automatic void search_show(input string step);
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c]) begin
+      $display("ALIGN %s ch%02d symbol %0d granted %0d free %0d occupied %0d sample %0d limit %0d taken %0d t2 %0d out_credit %0d in_flight %0d",
+               step, c, pick_count[c], sink.granted[c], sink.free_places[c], sink.occupied[c],
+               source.next_sample[c], source.limit[c], source.taken[c],
+               harness.dut.t2_count[c], harness.dut.out_credit[c], in_flight[c]);
+    end
+  end
+endfunction
+
 task automatic search_align(input int unsigned lead_channel, input longint unsigned lead);
   bit armed[NUM_CHANNELS];
   bit stopped;
@@ -254,6 +273,7 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
     armed[c] = !search_member[c];
     members += search_member[c] ? 1 : 0;
   end
+  apb_write(REG_BLOCK_TIMEOUT, SEARCH_BLOCK_TIMEOUT_ALIGN);
 
   // Hold every member by its samples short of its capture end
   waits = 0;
@@ -284,6 +304,7 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
       fail("the group never reached its hold");
     end
   end while (!stopped);
+  search_show("held");
 
   // Credits withheld and the consumers stopped, then the samples sent
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -303,12 +324,17 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
     end
   end
   search_wait_still("on its held credits");
+  search_show("credits");
 
   // Single credits up to the furthest member
   common = 0;
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (search_member[c] && pick_count[c] > common) begin
       common = pick_count[c];
+    end
+    if (search_member[c] && pick_count[c] > init_index[c] + SEARCH_CAPTURE_END) begin
+      fail($sformatf("channel %0d picked its symbol S on its held credits, at symbol %0d", c,
+                     pick_count[c]));
     end
   end
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -321,6 +347,7 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
     end
   end
   search_wait_still("on single credits");
+  search_show("single");
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (search_member[c] && pick_count[c] != common) begin
       fail($sformatf("channel %0d at symbol %0d, the group at %0d", c, pick_count[c], common));
@@ -379,6 +406,7 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
     $display("ALIGN ch%02d S pick %0d retire %0d position %0d", c, search_s_pick[c],
              search_s_retire[c], search_position[c]);
   end
+  apb_write(REG_BLOCK_TIMEOUT, SEARCH_BLOCK_TIMEOUT_RESET);
 endtask
 
 function automatic longint unsigned search_first_retire();
@@ -681,7 +709,8 @@ task automatic test_search_stale();
   string how;
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-    done[c] = stale_when[c] != STALE_IN_CAPTURE;
+    done[c] = stale_when[c] != STALE_IN_CAPTURE
+        && !(search_member[c] && stale_kind[c] == STALE_DECLARE);
     second_done[c] = !stale_has_second[c];
   end
   search_check_reset_registers();
