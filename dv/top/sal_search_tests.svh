@@ -629,6 +629,7 @@ task automatic stale_apply(input int unsigned channel, input stale_kind_e kind,
   longint unsigned applied;
   longint unsigned waits;
   longint unsigned age;
+  longint unsigned previous;
   logic [31:0] cfg0;
   stale_case_t record;
 
@@ -655,8 +656,9 @@ task automatic stale_apply(input int unsigned channel, input stale_kind_e kind,
       landed = last_pick[channel];
     end
     STALE_REACQ: begin
+      previous = init_index[channel];
       reacq_tracked(channel, applied);
-      age = applied - init_index[channel];
+      age = applied - previous;
       landed = reacq_pick_cycle[channel];
     end
     STALE_MODE: begin
