@@ -192,9 +192,8 @@ the README.
      - A committed change of loop mode or constellation reacquires the channel
        at its pick with the delay line kept. Rate, step size and gain changes
        apply with no reacquire.
-     - ``top_mode_change`` (every mode path at 0 and +-130 kHz; fails, it
-       stops on its watchdog before every channel has relocked, see the
-       README). An ACQ relock whose 256-symbol window reads 21 degrees
+     - ``top_mode_change`` (every mode path at 0 and +-130 kHz; fails, the
+       +-130 kHz channels do not hold lock, see the README). An ACQ relock whose 256-symbol window reads 21 degrees
        off the grid holds a quarter-turn slip, and every 64-symbol part of it
        sits on the grid, so the test judges each part.
    * - 21
@@ -316,8 +315,8 @@ the README.
        36-cycle budget: 660 symbols, and ``L = 704``. The carrier asserts
        that the entry is present and current at the seed symbol.
      - ``sal_freq_search`` (sixteen requests at once behind one in service,
-       19,267 cycles worst against 23,172), ``top_search_backlog`` (fails in
-       its own set-up, see the README)
+       19,267 cycles worst against 23,172), ``top_search_backlog`` (fails,
+       see the README)
    * - 32
      - A 512-symbol capture on a plain 128-point grid lost about 8 dB of
        peak margin against the 1,000-symbol study that motivated the search.
@@ -349,7 +348,7 @@ the README.
        current, so a stale read never meets a new capture write and the RAM
        needs no collision exemption, which the plan had allowed.
      - ``sal_freq_search`` (stale requests queued and in service),
-       ``top_search_stale`` (fails in its own set-up, see the README)
+       ``top_search_stale`` (fails on two late locks, see the README)
    * - 35
      - An acquisition timeout of 8,192 symbols could restart 128- and
        256-QAM runs, which may take 13,000 symbols, and every restart now

@@ -191,13 +191,25 @@ design with the frequency search unless the row says otherwise.
   after onset on one channel and not at all on three. In `top_declare_gain1`
   a channel never holds lock and a relock after a noise burst is declared
   again and sits 26.6 degrees off the grid.
-- `top_mode_change` stops on its watchdog after the last commits, before every
-  channel has relocked.
-- `top_search_backlog` and `top_search_stale` stop in their own set-up: the
-  testbench's alignment of the sixteen channels to one capture-completing
-  symbol misses by one to five symbols on channel 0, so neither test reaches
-  its checks. Their checks of findings 31 and 34 are therefore not run at the
-  top level; the `sal_freq_search` unit test covers both at the unit.
+- `top_mode_change` fails: channels at +-130 kHz (4 to 11) do not hold lock
+  for 512 symbols before the stream ends, four of them never reaching a
+  commit, each with two declarations, and channel 2 locks 11.2 degrees off the
+  grid after its commit.
+- `top_search_backlog` fails. The sixteen channels reach their
+  capture-completing symbols together, but the release does not run them in
+  channel order, so the reacquire meant to land while channel 0's request is
+  in service lands outside it. Channel 15 (8 Msym/s, backlogged) differs from
+  the model at symbols 1,648 and 1,649 (for example soft I 182 where the model
+  gives 185), before its seed symbol and long after its capture. The cause is
+  not known: a sample dropped by the test's pacing of that channel and a
+  fault of the design have not been told apart, so it stands as a possible
+  data corruption.
+- `top_search_stale` fails: after a reset and a constellation change that
+  land while their requests are queued, channels 11 and 14 are declared once
+  and do not lock within 6,500 symbols of the last initialization before the
+  run ends, and one reacquire meant to land in service lands after it.
+  Sixteen of the eighteen cases are placed as intended, and every symbol of
+  the run matched the model.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
 - The seed of a channel that locks on its seed symbol (window mean added to
