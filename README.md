@@ -133,7 +133,7 @@ design with the frequency search unless the row says otherwise.
 | Locked channel given a 72-degree taps state, AUTO and AUTO_GAIN1 | declared or back on the grid within 2,000 symbols | passes; back on the grid after 576 and 320 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
 | Tap saturation declared, locked and unlocked | within 2,000 symbols | passes; 192 and 255 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
 | 72-degree taps state at symbol 1,000 of acquisition | never locked off the grid, locked on the grid within 6,500 symbols | three of six lock within 6,500 symbols; channels 0, 1 and 3 are declared once and do not lock in time | `make test` (`top_false_acq`, known failure) |
-| Committed change of loop mode or constellation on a locked channel, every mode path at 0 and +-130 kHz | exactly one reacquire, no declaration before relock | the test stops on its watchdog before every channel has relocked | `make test` (`top_mode_change`, known failure) |
+| Committed change of loop mode or constellation on a locked channel, every mode path at 0 and +-130 kHz | exactly one reacquire, no declaration before relock | the +-130 kHz channels do not hold lock for 512 symbols before the stream ends, and one channel locks 11.2 degrees off the grid after its commit | `make test` (`top_mode_change`, known failure) |
 | Noise on 128- and 256-QAM channels (and 32-QAM) in ACQ and AUTO_GAIN1 | every lock on noise declared within 2,000 symbols | no lock on any of ten channels in about 6,500 symbols, six declarations | `make test` (`top_noise_hiqam`) |
 | Declaration in AUTO_GAIN1 with `auto_reacq` clear, 100 to 130 kHz | back in gain-one form, relock held 2,000 symbols on the grid | relocks are declared again or lock off the grid; two of four channels never hold lock | `make test` (`top_declare_gain1`, known failure) |
 | 72-degree taps state after lock in ACQ, 60 to 100 kHz | declared within 2,000 symbols | one of four declared, 4,608 symbols after onset | `make test` (`top_acq_lag72`, known failure) |
