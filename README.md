@@ -148,7 +148,7 @@ design with the frequency search unless the row says otherwise.
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +893.3 ps, no failing endpoint (APB address to read data) | `make synth` |
 | Standard cells and area of the full-size block | | 544,282 cells, 81,492.8 um2, 33 macros | `make synth` |
-| Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, from the first reset cycle | `make netlist-x` |
+| Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of the design with the frequency search | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels | every symbol | 240 of 240, 5,631 cycles in 27 minutes, on the netlist from before the rotated-grid statistic | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; all four with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer` |
 
@@ -223,8 +223,8 @@ design with the frequency search unless the row says otherwise.
 - `make synth` infers one small memory outside the RAM wrapper, the
   frequency search's request queue (16 x 14 bits), which synthesis maps to
   flops. Design review finding 13 asks that flop arrays be written so that
-  no memory is inferred. The netlist runs (`make netlist-x`,
-  `make netlist-test`) were not repeated on the netlist of the present design.
+  no memory is inferred. `make netlist-test` was not repeated on the netlist
+  of the present design (`make netlist-x` was).
 - Layouts: four of the ten units are laid out (scheduler, egress and ingress
   at full size, the equalizer at six taps). The context at full size (51,351
   cells, fifteen macros placed by hand) passed placement, clock tree (1,963
