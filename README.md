@@ -80,10 +80,15 @@ make -j6 lint coverage test elab formal mutants
 
 This is the command that continuous integration runs through `.ci/run`,
 which installs ccache, NumPy and SciPy where they are missing. A clean clone
-with an empty HOME ran it in 55 minutes (3,322 s) on this machine while the
-layout of the context took four of its eight cores and, for the first half
-hour, a synthesis took one more. The suite has not been timed on an idle
-machine since its last four tests were added. The test builds compile through
+with an empty HOME ran it in 26 minutes (1,549 s) on this machine, with a
+netlist simulation in Icarus Verilog and a synthesis report on two more cores
+for part of the run and no layout. Later commits changed only the documents
+and two known-failing tests (a longer watchdog for `top_mode_change` and the
+alignment of the search tests). The test program's initial processes, one
+coroutine of about 175,000 lines for the top-level testbench, are compiled
+without optimization (`dv/top/sal_test_program.mk`), which took that file's
+compile from over twenty minutes to under two.
+The test builds compile through
 ccache with the cache in the build folder, so the coverage and mutant builds
 of one run compile only the files that their own flags or change make new,
 and the mutants start after their tests have passed on the unchanged RTL.
@@ -144,8 +149,8 @@ design with the frequency search unless the row says otherwise.
 | Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight; 256-QAM none of eight; 45 plateau declarations before lock; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 6,847 symbols (one declaration), at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo at 6,079 and 7,039; 256-QAM at 0 kHz without echo does not lock, on the design before the frequency search, not repeated (`make qam` stops at the first failing set) | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | eight of eight; 128-QAM at 831 to 4,799 symbols, 256-QAM at 6,527 and 1,791, on the design before the frequency search, not repeated (`make qam` stops at the first failing set) | `make qam` (`acq_qam_set`) |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.0% of lines, 98.4% of branches, twelve of twelve points | `make coverage` |
-| Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 28 of 28 run, two waived as equivalent | `make mutants` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (586 of 590), 98.3% of branches (647 of 658), fourteen of fourteen points | `make coverage` |
+| Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 38 of 38 run, two waived as equivalent; one more row is kept as a comment because it does not build | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +893.3 ps, no failing endpoint (APB address to read data) | `make synth` |
 | Standard cells and area of the full-size block | | 544,282 cells, 81,492.8 um2, 33 macros | `make synth` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of the design with the frequency search | `make netlist-x` |
