@@ -244,3 +244,6 @@ design with the frequency search unless the row says otherwise.
   then lost its place in that channel; it is not explained.
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
+- The model check runs on seed 1, which reaches every cover point of the
+  model testbench, and seeds 2 and 3 do too. Seed 4 matches on every symbol
+  but reaches no plateau declaration.
