@@ -54,7 +54,6 @@ module sal_freq_search
   localparam logic [STAGE_W-1:0] LAST_STAGE = STAGE_W'(SEARCH_N_W - 1);
   localparam logic [BUTTERFLY_W-1:0] LAST_BUTTERFLY = BUTTERFLY_W'(BUTTERFLIES - 1);
   localparam logic [CAPTURE_WORD_IDX_W-1:0] LAST_WORD = CAPTURE_WORD_IDX_W'(CAPTURE_WORDS - 1);
-  localparam logic [REQUEST_COUNT_W-1:0] REQUEST_FULL = REQUEST_COUNT_W'(REQUEST_DEPTH);
   localparam logic signed [ROTATED_W-1:0] ROTATE_BIAS = ROTATED_W'(1) <<< (ROTATE_SHIFT - 1);
   localparam logic signed [FFT_W-1:0] VALUE_MAX = {1'b0, {(FFT_W - 1) {1'b1}}};
   localparam logic signed [FFT_W-1:0] VALUE_MIN = {1'b1, {(FFT_W - 1) {1'b0}}};
@@ -158,49 +157,32 @@ module sal_freq_search
   // ==========================================================================
   // Request queue
   // ==========================================================================
-  request_t                         request_entry         [REQUEST_DEPTH];
-  logic     [REQUEST_POINTER_W-1:0] request_write_pointer;
-  logic     [REQUEST_POINTER_W-1:0] request_read_pointer;
-  logic     [  REQUEST_COUNT_W-1:0] request_count;
-  logic                             request_push;
-  logic                             request_pop;
-  logic                             request_empty;
-  logic                             request_full;
-  request_t                         request_head;
+  request_t                       request_in;
+  request_t                       request_head;
+  logic                           request_push;
+  logic                           request_pop;
+  logic                           request_empty;
+  logic                           request_full;
+  logic     [REQUEST_COUNT_W-1:0] request_count;
 
-  assign request_push  = capture_wr.valid && capture_wr.last;
-  assign request_empty = (request_count == '0);
-  assign request_full  = (request_count == REQUEST_FULL);
-  assign request_head  = request_entry[request_read_pointer];
+  assign request_push = capture_wr.valid && capture_wr.last;
+  assign request_in   = '{channel: capture_wr.channel, epoch: capture_wr.epoch};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_write_pointer <= '0;
-      request_read_pointer  <= '0;
-      request_count         <= '0;
-    end else begin
-      if (request_push) begin
-        request_write_pointer <= request_write_pointer + 1'b1;
-      end
-      if (request_pop) begin
-        request_read_pointer <= request_read_pointer + 1'b1;
-      end
-      if (request_push && !request_pop) begin
-        request_count <= request_count + 1'b1;
-      end else if (request_pop && !request_push) begin
-        request_count <= request_count - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request_push) begin
-      request_entry[request_write_pointer] <= '{
-          channel: capture_wr.channel,
-          epoch: capture_wr.epoch
-      };
-    end
-  end
+  sal_fifo #(
+      .data_t(request_t),
+      .DEPTH (REQUEST_DEPTH)
+  ) u_request_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (request_push),
+      .push_data(request_in),
+      .pop      (request_pop),
+      .pop_data (request_head),
+      .full     (request_full),
+      .empty    (request_empty),
+      .count    (request_count)
+  );
 
   // ==========================================================================
   // Engine control
@@ -619,9 +601,10 @@ module sal_freq_search
   end
 
   // Upper halves of the work words are zero, the halving drops the sums' low
-  // bits, and a square's top bit is never set
+  // bits, and a square's top bit is never set. The queue holds at most one
+  // request per channel, so it is never full.
   logic unused_bits;
-  assign unused_bits = ^{sum_i[0], sum_q[0], bank_rd_data[0][BANK_WIDTH-1:VALUE_W],
+  assign unused_bits = ^{request_full, sum_i[0], sum_q[0], bank_rd_data[0][BANK_WIDTH-1:VALUE_W],
                          bank_rd_data[1][BANK_WIDTH-1:VALUE_W],
                          square_first_i[SQUARE_W-1:BIN_POWER_W],
                          square_first_q[SQUARE_W-1:BIN_POWER_W],
@@ -645,27 +628,21 @@ module sal_freq_search
     end
   end
 
-  // Queued requests of one channel
+  // Queued requests of one channel, read from the queue's storage
   logic request_duplicate;
 
   always_comb begin
     request_duplicate = 1'b0;
     for (int unsigned offset = 0; offset < REQUEST_DEPTH; offset++) begin
       logic [REQUEST_POINTER_W-1:0] position;
-      position = request_read_pointer + REQUEST_POINTER_W'(offset);
+      position = u_request_queue.read_pointer + REQUEST_POINTER_W'(offset);
       if ((offset < 32'(request_count)) &&
-          (request_entry[position].channel == capture_wr.channel) &&
-          (request_entry[position].epoch == capture_wr.epoch)) begin
+          (u_request_queue.storage[position].channel == capture_wr.channel) &&
+          (u_request_queue.storage[position].epoch == capture_wr.epoch)) begin
         request_duplicate = 1'b1;
       end
     end
   end
-
-  request_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) request_push |-> !request_full || request_pop);
-
-  request_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) request_pop |-> !request_empty);
 
   request_epochs_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) request_push |-> !request_duplicate);
