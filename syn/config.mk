@@ -103,6 +103,7 @@ SAL_DIE_SIDE_sal_frontend  = 140
 SAL_DIE_SIDE_sal_control   = 140
 SAL_DIE_SIDE_sal_carrier   = 140
 SAL_DIE_SIDE_sal_equalizer = 245
+SAL_DIE_SIDE_sal_freq_search = 120
 
 SAL_DIE_SIDE_sal_equalizer_NUM_TAPS_6_ROW_TAPS_2 = 88
 
@@ -139,4 +140,10 @@ ifeq ($(SAL_UNIT),sal_context)
 export MACRO_PLACEMENT_TCL = $(SAL_ROOT)/syn/sal_context_macros.tcl
 export HOLD_SLACK_MARGIN   = 20
 export SAL_LAUNCH_LATENCY  = 300
+endif
+
+# The frequency search places its ten RAM macros by hand, for the same reason.
+ifeq ($(SAL_UNIT),sal_freq_search)
+export MACRO_PLACEMENT_TCL = $(SAL_ROOT)/syn/sal_freq_search_macros.tcl
+export HOLD_SLACK_MARGIN   = 20
 endif
