@@ -23,7 +23,9 @@ module sal_fifo #(
   localparam logic [POINTER_WIDTH-1:0] LAST_ENTRY = POINTER_WIDTH'(DEPTH - 1);
   localparam logic [COUNT_WIDTH-1:0] FULL_COUNT = COUNT_WIDTH'(DEPTH);
 
-  data_t                     storage       [DEPTH];
+  // Packed, so that synthesis keeps the entries in flops instead of
+  // inferring a memory outside the RAM wrapper.
+  data_t [        DEPTH-1:0] storage;
   logic  [POINTER_WIDTH-1:0] write_pointer;
   logic  [POINTER_WIDTH-1:0] read_pointer;
   logic                      push_accepted;
