@@ -67,13 +67,18 @@ ELAB_CHECKS = hierarchy -check -top $(TOP); \
   check -assert; \
   scc -expect 0
 
+# In the ASAP7 build every memory with a write port must be a macro model, so
+# no flop array outside the RAM wrapper is inferred as a memory.
+ELAB_MEMORY_CHECK = memory_collect; \
+  select -assert-none t:$$mem_v2 r:WR_PORTS>0 %i */*u_model.memory %d
+
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/behavioural.log \
 	  -p 'read_slang --top $(TOP) -f $(RTL_F); $(ELAB_CHECKS)' \
 	  || { tail -n 20 $(BUILD_DIR)/elab/behavioural.log; exit 1; }
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/asap7.log \
-	  -p 'read_slang --top $(TOP) -DSAL_ASAP7 -f $(RTL_F) -f $(ASAP7_F); $(ELAB_CHECKS)' \
+	  -p 'read_slang --top $(TOP) -DSAL_ASAP7 -f $(RTL_F) -f $(ASAP7_F); $(ELAB_CHECKS); $(ELAB_MEMORY_CHECK)' \
 	  || { tail -n 20 $(BUILD_DIR)/elab/asap7.log; exit 1; }
 
 # ============================================================================
