@@ -122,8 +122,11 @@ the README.
      - The state array and the context prefetch buffer exceed 4,096 bits
        and could be inferred as memories.
      - low
-     - Both are written as registers.
-     - ``make synth`` lists inferred memories; none is over 4,096 bits
+     - Both are written as registers, as is every other flop array, among
+       them the frequency search's request queue.
+     - ``make elab`` fails on any memory with a write port in the ASAP7
+       build other than a macro model; ``make synth`` lists inferred
+       memories
    * - 14
      - A sink returning credits at half the channel's rate never reaches the
        block timeout, so the channel's partition overflows.
