@@ -357,8 +357,9 @@ the README.
        256-QAM runs, which may take 13,000 symbols, and every restart now
        costs a frozen search.
      - medium
-     - ``ACQ_TIMEOUT`` resets to 64 windows, counted from the seed, so the
-       backstop is 16,384 symbols after it.
+     - ``ACQ_TIMEOUT`` resets to 64 windows, counted from the channel's
+       initialization, so the backstop is 16,384 symbols, past the longest
+       lock target of 13,000.
      - ``make qam`` with declarations counted. The timeout restarts no
        run, but the plateau rule restarts every 64-, 128- and 256-QAM run,
        which do not acquire (a known issue of the README).
