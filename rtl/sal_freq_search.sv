@@ -628,24 +628,29 @@ module sal_freq_search
     end
   end
 
-  // Queued requests of one channel, read from the queue's storage
+  // A channel has at most one request, queued or in service, because a
+  // capture of 1,024 symbols outlasts sixteen services. The queue depth and
+  // the bound on L rest on this.
   logic request_duplicate;
 
   always_comb begin
-    request_duplicate = 1'b0;
+    request_duplicate = (engine_state != ENGINE_IDLE) && (service.channel == capture_wr.channel);
     for (int unsigned offset = 0; offset < REQUEST_DEPTH; offset++) begin
       logic [REQUEST_POINTER_W-1:0] position;
       position = u_request_queue.read_pointer + REQUEST_POINTER_W'(offset);
-      if ((offset < 32'(request_count)) &&
-          (u_request_queue.storage[position].channel == capture_wr.channel) &&
-          (u_request_queue.storage[position].epoch == capture_wr.epoch)) begin
+      if ((offset < 32'(request_count)) && !(offset == 0 && request_pop) &&
+          (u_request_queue.storage[position].channel == capture_wr.channel)) begin
         request_duplicate = 1'b1;
       end
     end
   end
 
-  request_epochs_distinct :
+  one_request_per_channel :
   assert property (@(posedge clk) disable iff (!rst_n) request_push |-> !request_duplicate);
+
+  last_with_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture_wr.valid && capture_wr.last |-> capture_wr.word == LAST_WORD);
 
   drop_was_stale :
   assert property (@(posedge clk) disable iff (!rst_n)

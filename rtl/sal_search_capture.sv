@@ -33,7 +33,7 @@ module sal_search_capture
   // Sizes
   // --------------------------------------------------------------------------
   localparam int unsigned ENTRY_INDEX_W = $clog2(CAPTURE_PER_WORD);
-  localparam int unsigned WEIGHTED_CYCLE = 5;
+  localparam int unsigned WEIGHTED_CYCLE = 6;
   localparam int unsigned WEIGHTED_HOLD = SUM_CYCLE - WEIGHTED_CYCLE;
 
   localparam int unsigned SQUARE_W = 2 * Z_W;
@@ -109,12 +109,11 @@ module sal_search_capture
   // ==========================================================================
   // Cycle 1: square of Z, its magnitude and the ring scale
   // ==========================================================================
-  // round(2 Z.i Z.q, 13) is taken as round(Z.i Z.q, 12), which is exact
   logic signed [   POWER2_W-1:0] power2_i;
   logic        [MAGNITUDE_W-1:0] magnitude;
   logic        [   RING_K_W-1:0] ring_scale;
-  half_t                         half_i_q;
-  half_t                         half_q_q;
+  logic signed [   POWER2_W-1:0] power2_i_q;
+  square_t                       cross_2_q;
   logic        [MAGNITUDE_W-1:0] magnitude_q;
   logic        [   RING_K_W-1:0] ring_scale_q;
   qam_e                          qam_2_q;
@@ -133,67 +132,83 @@ module sal_search_capture
   end
 
   always_ff @(posedge clk) begin
-    half_i_q     <= HALF_W'(clamp(round_shift(POWER4_W'(power2_i), POWER2_SHIFT), HALF_W));
-    half_q_q     <= HALF_W'(clamp(round_shift(POWER4_W'(cross_q), POWER2_SHIFT - 1), HALF_W));
+    power2_i_q   <= power2_i;
+    cross_2_q    <= cross_q;
     magnitude_q  <= magnitude;
     ring_scale_q <= ring_scale;
     qam_2_q      <= qam;
   end
 
   // ==========================================================================
-  // Cycle 2: fourth-power and ring products
+  // Cycle 2: square of Z rounded, and the ring product
   // ==========================================================================
-  half_product_t                      half_square_i_q;
-  half_product_t                      half_square_q_q;
-  half_product_t                      half_cross_q;
-  logic          [RING_PRODUCT_W-1:0] ring_product_q;
-  qam_e                               qam_3_q;
+  // round(2 Z.i Z.q, 13) is taken as round(Z.i Z.q, 12), which is exact
+  half_t                      half_i_q;
+  half_t                      half_q_q;
+  logic  [RING_PRODUCT_W-1:0] ring_product_q;
+  qam_e                       qam_3_q;
 
   always_ff @(posedge clk) begin
-    half_square_i_q <= half_i_q * half_i_q;
-    half_square_q_q <= half_q_q * half_q_q;
-    half_cross_q    <= half_i_q * half_q_q;
-    ring_product_q  <= RING_PRODUCT_W'(magnitude_q) * RING_PRODUCT_W'(ring_scale_q);
-    qam_3_q         <= qam_2_q;
+    half_i_q       <= HALF_W'(clamp(round_shift(POWER4_W'(power2_i_q), POWER2_SHIFT), HALF_W));
+    half_q_q       <= HALF_W'(clamp(round_shift(POWER4_W'(cross_2_q), POWER2_SHIFT - 1), HALF_W));
+    ring_product_q <= RING_PRODUCT_W'(magnitude_q) * RING_PRODUCT_W'(ring_scale_q);
+    qam_3_q        <= qam_2_q;
   end
 
   // ==========================================================================
-  // Cycle 3: fourth power and ring index
+  // Cycle 3: fourth-power products and the ring index
   // ==========================================================================
-  // round(2 s.i s.q, 18) is taken as round(s.i s.q, 17), which is exact
-  logic signed [   POWER4_W-1:0] power4_i;
-  logic        [RING_FULL_W-1:0] ring_full;
-  cplx_t                         fourth_q;
-  logic        [     RING_W-1:0] ring_q;
-  qam_e                          qam_4_q;
+  half_product_t                   half_square_i_q;
+  half_product_t                   half_square_q_q;
+  half_product_t                   half_cross_q;
+  logic          [RING_FULL_W-1:0] ring_full;
+  logic          [RING_FULL_W-1:0] ring_full_q;
+  qam_e                            qam_4_q;
 
-  assign power4_i = POWER4_W'(half_square_i_q) - POWER4_W'(half_square_q_q);
   assign ring_full = RING_FULL_W'(((RING_PRODUCT_W + 1)'(ring_product_q)
                                    + ((RING_PRODUCT_W + 1)'(1) << (RING_SHIFT - 2)))
                                   >> RING_SHIFT);
 
   always_ff @(posedge clk) begin
-    fourth_q.i <= FOURTH_W'(clamp(round_shift(power4_i, POWER4_SHIFT), FOURTH_W));
-    fourth_q.q <= FOURTH_W'(clamp(
-        round_shift(POWER4_W'(half_cross_q), POWER4_SHIFT - 1), FOURTH_W
-    ));
-    ring_q <= (ring_full > RING_MAX) ? RING_W'(NUM_RINGS - 1) : ring_full[RING_W-1:0];
-    qam_4_q <= qam_3_q;
+    half_square_i_q <= half_i_q * half_i_q;
+    half_square_q_q <= half_q_q * half_q_q;
+    half_cross_q    <= half_i_q * half_q_q;
+    ring_full_q     <= ring_full;
+    qam_4_q         <= qam_3_q;
   end
 
   // ==========================================================================
-  // Cycle 4: ring weight
+  // Cycle 4: fourth power and ring
   // ==========================================================================
-  // The plain fourth power weighs every ring by +1, empty rings included
+  logic signed   [POWER4_W-1:0] power4_i;
+  logic signed   [POWER4_W-1:0] power4_i_q;
+  half_product_t                cross_5_q;
+  logic          [  RING_W-1:0] ring_q;
+  qam_e                         qam_5_q;
+
+  assign power4_i = POWER4_W'(half_square_i_q) - POWER4_W'(half_square_q_q);
+
+  always_ff @(posedge clk) begin
+    power4_i_q <= power4_i;
+    cross_5_q  <= half_cross_q;
+    ring_q     <= (ring_full_q > RING_MAX) ? RING_W'(NUM_RINGS - 1) : ring_full_q[RING_W-1:0];
+    qam_5_q    <= qam_4_q;
+  end
+
+  // ==========================================================================
+  // Cycle 5: fourth power rounded, and the ring weight
+  // ==========================================================================
+  // round(2 s.i s.q, 18) is taken as round(s.i s.q, 17), which is exact. The
+  // plain fourth power weighs every ring by +1, empty rings included.
   logic  [1:0] ring_sign;
   logic  [1:0] weight;
   logic  [1:0] weight_q;
-  cplx_t       fourth_5_q;
+  cplx_t       fourth_q;
 
   always_comb begin
     ring_sign = QAM_RING_SIGN[QAM16][ring_q];
     for (int unsigned code = 0; code < $size(QAM_RING_K); code++) begin
-      if (qam_4_q == qam_e'(code)) begin
+      if (qam_5_q == qam_e'(code)) begin
         ring_sign = QAM_RING_SIGN[code][ring_q];
       end
     end
@@ -202,12 +217,13 @@ module sal_search_capture
   assign weight = ring_weights ? ring_sign : WEIGHT_PLUS;
 
   always_ff @(posedge clk) begin
+    fourth_q.i <= FOURTH_W'(clamp(round_shift(power4_i_q, POWER4_SHIFT), FOURTH_W));
+    fourth_q.q <= FOURTH_W'(clamp(round_shift(POWER4_W'(cross_5_q), POWER4_SHIFT - 1), FOURTH_W));
     weight_q   <= weight;
-    fourth_5_q <= fourth_q;
   end
 
   // ==========================================================================
-  // Cycle 5: weighted fourth power, held until the sum
+  // Cycle 6: weighted fourth power, held until the sum
   // ==========================================================================
   weighted_pair_t                   weighted;
   weighted_pair_t [WEIGHTED_HOLD:1] weighted_q;
@@ -215,11 +231,11 @@ module sal_search_capture
   always_comb begin
     weighted = '0;
     if (weight_q == WEIGHT_PLUS) begin
-      weighted.i = WEIGHTED_W'(fourth_5_q.i);
-      weighted.q = WEIGHTED_W'(fourth_5_q.q);
+      weighted.i = WEIGHTED_W'(fourth_q.i);
+      weighted.q = WEIGHTED_W'(fourth_q.q);
     end else if (weight_q == WEIGHT_MINUS) begin
-      weighted.i = -WEIGHTED_W'(fourth_5_q.i);
-      weighted.q = -WEIGHTED_W'(fourth_5_q.q);
+      weighted.i = -WEIGHTED_W'(fourth_q.i);
+      weighted.q = -WEIGHTED_W'(fourth_q.q);
     end
   end
 
@@ -239,12 +255,19 @@ module sal_search_capture
   capture_sum_t                          cap_sum_q;
   capture_entry_t [CAPTURE_PER_WORD-2:0] cap_word_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capturing_q <= 1'b0;
+    end else begin
+      capturing_q <= valid && capturing;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    capturing_q <= valid && capturing;
-    symbol_q    <= symbol;
-    entry_q     <= entry;
-    cap_sum_q   <= cap_sum;
-    cap_word_q  <= cap_word;
+    symbol_q   <= symbol;
+    entry_q    <= entry;
+    cap_sum_q  <= cap_sum;
+    cap_word_q <= cap_word;
   end
 
   // The sum of four weighted values can reach 2^17, one more than the field
