@@ -480,6 +480,29 @@ top_search_stale_ARGS := +test=search_stale +seed=25 +stim=$(BUILD_DIR)/stim/sea
 $(BUILD_DIR)/top_search_stale/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/search_stale/done FORCE
 	$(call top_traffic,top_search_stale,search_stale)
 
+# Seed and lock on one symbol. The Python model first confirms on the
+# stimulus that every channel locks on its seed symbol at this start age, and
+# the top level then runs the case against the class model.
+SEED_LOCK_START := 192
+
+TESTS += top_seed_lock
+top_seed_lock_ARGS := +test=seed_lock +seed=27 +stim=$(BUILD_DIR)/stim/seed_lock \
+  +search_start=$(SEED_LOCK_START) +out=$(BUILD_DIR)/top_seed_lock
+$(BUILD_DIR)/top_seed_lock/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/seed_lock/done FORCE
+	@mkdir -p $(@D)
+	@echo FAIL > $@
+	@echo "[test] top_seed_lock"
+	@if ! python3 dv/scripts/sal_seed_lock.py --stim $(BUILD_DIR)/stim/seed_lock \
+	    --search-start $(SEED_LOCK_START) > $(@D)/model.log 2>&1; then \
+	  cat $(@D)/model.log; \
+	  echo "top_seed_lock: the Python model does not lock on the seed symbol"; \
+	elif ! { $(call top_run,$(top_seed_lock_ARGS),$(@D)/run.log); }; then \
+	  tail -n 20 $(@D)/run.log; \
+	else \
+	  echo PASS > $@; \
+	fi
+	@echo "[test] top_seed_lock: $$(cat $@)"
+
 TESTS += top_paper
 top_paper_ARGS := +test=paper +seed=16 +stim=$(BUILD_DIR)/stim/paper +out=$(BUILD_DIR)/top_paper \
   +max_cycles=2000000

@@ -235,6 +235,15 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        seed symbol seeds exactly the channels unlocked at its start, and
        every channel locks within 6,500 symbols of its last initialization.
        Each case's landing is printed against its window
+   * - ``top_seed_lock``
+     - four echo-free 32-QAM channels in AUTO_GAIN1 at 105 to 112.5 kHz of
+       both signs, each of which first locks at symbol 1,919, with
+       ``SEARCH_START`` at 192 so that this is the seed symbol: the Python
+       model first confirms the lock on the seed symbol with the search on
+       and off, then every symbol matches the model, ``SEED`` read after the
+       seed symbol matches it, and the model's trace must show the seed and
+       the lock on that symbol with the integrator equal to the seed plus the
+       window's mean eps as a 24-bit angle
    * - ``top_paper``
      - ACQ mode for 20,000 symbols: every output symbol matches the model, and
        the model's phase accumulator equals the running sum of its detector

@@ -1446,7 +1446,7 @@ module tb_sal_demod;
         sink.credit_gap_percent = 20;
       end
       default: begin
-        if (!acq_profile() && !scenario_profile()) begin
+        if (!acq_profile() && !scenario_profile() && !seed_profile()) begin
           $fatal(1, "FAIL: unknown test '%s'", test_name);
         end
       end
@@ -1695,6 +1695,7 @@ module tb_sal_demod;
     acq_configure();
 
     reset_block();
+    seed_prepare();
     enable_channels();
     $display("test %s seed %0d stimulus %s channels 0x%04h", test_name, seed, stim_dir, enabled);
     if (test_name inside {"smoke", "mix16", "solo"}) begin
@@ -1725,6 +1726,9 @@ module tb_sal_demod;
             search_test(handled);
           end
           if (!handled) begin
+            seed_test(handled);
+          end
+          if (!handled) begin
             scenario_test(handled);
           end
           if (!handled) begin
@@ -1745,6 +1749,7 @@ module tb_sal_demod;
   `include "sal_lock_tests.svh"
   `include "sal_scenario_tests.svh"
   `include "sal_search_tests.svh"
+  `include "sal_seed_tests.svh"
 
 `ifdef SAL_COVER
   `include "sal_cover.svh"
