@@ -492,7 +492,9 @@ $(BUILD_DIR)/top_seed_lock/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/st
 	@mkdir -p $(@D)
 	@echo FAIL > $@
 	@echo "[test] top_seed_lock"
-	@if ! python3 dv/scripts/sal_seed_lock.py --stim $(BUILD_DIR)/stim/seed_lock \
+	@if [ "$$(cat $(BUILD_DIR)/top_smoke/status)" != PASS ]; then \
+	  echo "top_seed_lock: top_smoke failed, so the shared binary is not current"; \
+	elif ! python3 dv/scripts/sal_seed_lock.py --stim $(BUILD_DIR)/stim/seed_lock \
 	    --search-start $(SEED_LOCK_START) > $(@D)/model.log 2>&1; then \
 	  cat $(@D)/model.log; \
 	  echo "top_seed_lock: the Python model does not lock on the seed symbol"; \

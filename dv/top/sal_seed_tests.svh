@@ -85,14 +85,14 @@ task automatic seedlock_read_seed(input int unsigned channel);
   state = board.trace[channel][seedlock_age].state;
   apb_read(seed_reg(channel), data);
   $display("MEASURE ch%02d SEED 0x%03h after symbol %0d, model seeded %0d bin %0d", channel,
-           data[8:0], seedlock_age, state.seeded, state.seed_bin);
+           data[8:0], seedlock_age, state.seeded, longint'(state.seed_bin));
   if (data[31:9] !== '0 || data[8] !== state.seeded || data[7:0] !== 8'(state.seed_bin)) begin
     acq_fail($sformatf(
              "SEED of channel %0d reads 0x%08h after the seed symbol, model seeded %0d bin %0d",
              channel,
              data,
              state.seeded,
-             state.seed_bin
+             longint'(state.seed_bin)
              ));
   end
 endtask
@@ -111,6 +111,8 @@ function automatic void seedlock_check_trace(input int unsigned channel);
   chan_state_t prior;
   chan_state_t after;
   bit occurred;
+  longint declared;
+  longint span;
 
   at = seedlock_age;
   if (64'(board.trace[channel].size()) <= at + SEEDLOCK_TAIL) begin
@@ -200,6 +202,16 @@ function automatic void seedlock_check_trace(input int unsigned channel);
              after.integ,
              expected
              ));
+  end
+
+  // PI form on the summed integrator up to the next declaration
+  declared = acq_next_declare(channel, at + 1);
+  span = declared >= 0 ? declared - longint'(at) - 1 : longint'(64'(board.trace[channel].size()) - at - 1);
+  $display("MEASURE ch%02d PI form for %0d symbols after the seed symbol, %s", channel, span,
+           declared >= 0 ? $sformatf("declared at symbol %0d by %s", declared, lock_rule(
+                                     channel, 64'(declared))) : "not declared");
+  if (span < longint'(SEEDLOCK_WINDOW)) begin
+    acq_fail($sformatf("channel %0d ran only %0d symbols on the summed integrator", channel, span));
   end
 
   // With a zero term the sum would not tell the rule from seed or mean alone
