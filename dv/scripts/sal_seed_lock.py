@@ -9,8 +9,8 @@ Usage:
     sal_seed_lock.py --stim build/stim/NAME --search-start A0
 
 Each channel is run from its enable with the registers of its stimulus
-header and the AUTO_GAIN1 loop, once with the search off and once with the search
-on from age A0. The search changes nothing before the seed symbol
+header and the AUTO_GAIN1 loop, once with the search off and once with the
+search on from age A0. The search changes nothing before the seed symbol
 (A0 + 1,727), so both runs must first lock on that symbol. With the search
 on, the seed must be applied there, and the integrator after it must be the
 seed plus four times the window's eps sum (the lock's mean as a 24-bit

@@ -2,6 +2,7 @@
 // sal_seed_tests.svh: seed and lock on one symbol
 // ============================================================================
 
+// Only some fields of each model state are checked.
 /* verilator lint_off UNUSEDSIGNAL */
 
 // ==========================================================================
@@ -14,6 +15,8 @@ localparam longint unsigned SEEDLOCK_AFTER_START = 1727;
 localparam longint unsigned SEEDLOCK_WINDOW = 64;
 localparam longint unsigned SEEDLOCK_TAIL = 800;
 localparam longint unsigned SEEDLOCK_READ_LIMIT = 1000000;
+
+// Phase angle and the seed step of one bin, 2^24 / (4 N D)
 localparam int unsigned SEEDLOCK_ANGLE_BITS = 24;
 localparam longint SEEDLOCK_BIN_STEP = 4096;
 
@@ -206,7 +209,10 @@ function automatic void seedlock_check_trace(input int unsigned channel);
 
   // PI form on the summed integrator up to the next declaration
   declared = acq_next_declare(channel, at + 1);
-  span = declared >= 0 ? declared - longint'(at) - 1 : longint'(64'(board.trace[channel].size()) - at - 1);
+  span = longint'(64'(board.trace[channel].size()) - at - 1);
+  if (declared >= 0) begin
+    span = declared - longint'(at) - 1;
+  end
   $display("MEASURE ch%02d PI form for %0d symbols after the seed symbol, %s", channel, span,
            declared >= 0 ? $sformatf("declared at symbol %0d by %s", declared, lock_rule(
                                      channel, 64'(declared))) : "not declared");
@@ -227,8 +233,8 @@ endfunction
 // Test
 // ==========================================================================
 // Every channel locks on its seed symbol. SEED is read as soon as that
-// symbol has left, every symbol is checked against the model, and the run
-// goes on for SEEDLOCK_TAIL symbols of the PI loop on the summed integrator.
+// symbol has left, and every symbol is checked against the model to the end
+// of the stimulus, at least SEEDLOCK_TAIL symbols past the seed symbol.
 task automatic test_seed_lock();
   bit seen[NUM_CHANNELS];
   bit pending;
