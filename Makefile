@@ -217,8 +217,12 @@ $(BUILD_DIR)/stim/%/done: dv/tests/cases/%.json dv/scripts/sal_stimulus.py
 	python3 dv/scripts/sal_stimulus.py --case $< --out $(@D) > $(@D)/generate.log
 	@touch $@
 
-# Runs the shared binary with plusargs $(1), logging to $(2)
-top_run = $(TOP_TB_SIM) $(SIM_FLAGS) $(1) > $(2) 2>&1 \
+# Runs the shared binary with plusargs $(1), logging to $(2). A failed build
+# of top_smoke leaves an older binary behind, so nothing runs unless
+# top_smoke passed.
+top_run = { grep -qx PASS $(BUILD_DIR)/top_smoke/status \
+  || { echo "FAIL: top_smoke did not pass, so its binary is not run" > $(2); false; }; } \
+  && $(TOP_TB_SIM) $(SIM_FLAGS) $(1) > $(2) 2>&1 \
   && [ "$$(grep -v '^- ' $(2) | tail -n 1)" = PASS ]
 
 TESTS += top_smoke
