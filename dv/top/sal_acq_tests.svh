@@ -73,7 +73,7 @@ longint unsigned acq_rises     [NUM_CHANNELS] [$];
 longint unsigned acq_falls     [NUM_CHANNELS] [$];
 
 // RTL retire records of the traced channels
-retire_t acq_retired[NUM_CHANNELS][$];
+retire_t         acq_retired   [NUM_CHANNELS] [$];
 
 always @(posedge harness.clk) begin
   if (env_ready && harness.rst_n === 1'b1 && harness.dut.retire.valid === 1'b1
@@ -264,10 +264,14 @@ function automatic void acq_load_tx(input int unsigned channel);
   if (handle == 0) begin
     fail($sformatf("no transmitted symbols for channel %0d", channel));
   end
-  levels = stim[channel].constellation == 32 ? 6 : 0;
-  if (levels == 0) begin
-    fail("rotation check written for 32-QAM only");
-  end
+  case (stim[channel].constellation)
+    16: levels = 4;
+    32: levels = 6;
+    64: levels = 8;
+    128: levels = 12;
+    256: levels = 16;
+    default: fail($sformatf("no levels for %0d-QAM", stim[channel].constellation));
+  endcase
   while ($fgets(
       line, handle
   ) != 0) begin
@@ -872,6 +876,9 @@ task automatic test_false_hiqam();
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     done[c] = !(acq_role[c] inside {ROLE_ROTATE_LOCKED, ROLE_SAT_LOCKED});
+    if (acq_role[c] == ROLE_ROTATE_LOCKED) begin
+      acq_load_tx(c);
+    end
   end
   acq_start();
   do begin
@@ -883,8 +890,13 @@ task automatic test_false_hiqam();
       end
       pending = 1'b1;
       if (!source.remaining(c)) begin
-        acq_fail($sformatf("channel %0d (%0d-QAM, %s) never held lock for %0d symbols", c,
-                           stim[c].constellation, acq_role[c].name(), LOCK_SETTLE));
+        acq_fail($sformatf(
+                 "channel %0d (%0d-QAM, %s) never held lock for %0d symbols",
+                 c,
+                 stim[c].constellation,
+                 acq_role[c].name(),
+                 LOCK_SETTLE
+                 ));
         done[c] = 1'b1;
         continue;
       end
@@ -922,6 +934,10 @@ task automatic test_false_hiqam();
       $display("OUTCOME ch%02d qam %0d %s %s first_lock %0d onset %0d declarations at%s", c,
                stim[c].constellation, acq_start_mode[c].name(), acq_role[c].name(),
                acq_first_lock[c], acq_onset[c], acq_declare_list(c));
+      acq_print_history(c);
+      if (acq_role[c] == ROLE_ROTATE_LOCKED && acq_onset[c] >= 0) begin
+        acq_print_windows(c, 64'(acq_onset[c]));
+      end
       acq_check_declared(c);
     end
   end
@@ -935,6 +951,12 @@ task automatic test_false_acq();
   bit done[NUM_CHANNELS];
   bit pending;
   longint unsigned index;
+  longint unsigned force_symbol;
+
+  // A study run may move the state (+force_symbol=N)
+  if (!$value$plusargs("force_symbol=%d", force_symbol)) begin
+    force_symbol = FORCE_SYMBOL;
+  end
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     done[c] = acq_role[c] != ROLE_ROTATE_ACQ;
@@ -951,7 +973,12 @@ task automatic test_false_acq();
         continue;
       end
       pending = 1'b1;
-      if (pick_count[c] >= FORCE_SYMBOL) begin
+      if (!source.remaining(c)) begin
+        acq_fail($sformatf("channel %0d ended before symbol %0d", c, force_symbol));
+        done[c] = 1'b1;
+        continue;
+      end
+      if (pick_count[c] >= force_symbol) begin
         acq_deposit_rotation(c, index);
         acq_onset[c] = longint'(index);
         if (acq_first_lock[c] >= 0) begin
@@ -977,9 +1004,14 @@ task automatic test_false_acq();
     if (acq_role[c] == ROLE_ROTATE_ACQ) begin
       $display("OUTCOME channel %0d %s: forced at %0d, first lock %0d, declarations at %s", c,
                acq_start_mode[c].name(), acq_onset[c], acq_first_lock[c], acq_declare_list(c));
+      acq_print_history(c);
       if (acq_first_lock[c] < 0 || acq_first_lock[c] > longint'(ACQ_LOCK_LIMIT)) begin
-        acq_fail($sformatf("channel %0d: first lock %0d, within %0d symbols required", c,
-                           acq_first_lock[c], ACQ_LOCK_LIMIT));
+        acq_fail($sformatf(
+                 "channel %0d: first lock %0d, within %0d symbols required",
+                 c,
+                 acq_first_lock[c],
+                 ACQ_LOCK_LIMIT
+                 ));
       end
       acq_check_locked_on_grid(c, 64'(acq_onset[c]));
     end
@@ -1008,11 +1040,17 @@ function automatic void acq_check_locked_on_grid(input int unsigned channel,
     end
     judged++;
     acq_window_rotation(channel, 64'(k), degrees, strength);
-    $display("WINDOW ch%02d end %0d rotation %0.1f off_grid %0.1f strength %0.2f lock shown", channel,
-             k, degrees, acq_off_grid(degrees), strength);
+    $display("WINDOW ch%02d end %0d rotation %0.1f off_grid %0.1f strength %0.2f lock shown",
+             channel, k, degrees, acq_off_grid(degrees), strength);
     if (acq_magnitude(acq_off_grid(degrees)) > ROTATION_TOLERANCE) begin
-      acq_fail($sformatf("channel %0d shows lock in the window ending at symbol %0d, %0.1f degrees off the grid",
-                         channel, k, acq_off_grid(degrees)));
+      acq_fail($sformatf(
+               "channel %0d shows lock in the window ending at symbol %0d, %0.1f degrees off the grid",
+               channel,
+               k,
+               acq_off_grid(
+                   degrees
+               )
+               ));
     end
   end
   $display("MEASURE ch%02d locked_windows_judged %0d", channel, judged);
@@ -1027,6 +1065,47 @@ function automatic string acq_declare_list(input int unsigned channel);
     end
   end
   return text.len() == 0 ? " none" : text;
+endfunction
+
+// Rotation of every 256-symbol window from the onset to the limit, for the log
+function automatic void acq_print_windows(input int unsigned channel, input longint unsigned onset);
+  real degrees;
+  real strength;
+  foreach (board.trace[channel][k]) begin
+    if (64'(k) < onset + 255 || 64'(k) > onset + DECLARE_LIMIT + 255
+        || !board.trace[channel][k].window_end) begin
+      continue;
+    end
+    acq_window_rotation(channel, 64'(k), degrees, strength);
+    $display(
+        "WINDOW ch%02d end %0d rotation %0.1f off_grid %0.1f strength %0.2f power %0d lock %0d",
+        channel, k, degrees, acq_off_grid(degrees), strength, board.trace[channel][k].window_pwr,
+        board.trace[channel][k].symbol.lock);
+  end
+endfunction
+
+// Initializations, searches, locks and declarations of a channel, for the log
+function automatic void acq_print_history(input int unsigned channel);
+  string text;
+  text = "";
+  foreach (board.trace[channel][k]) begin
+    if (board.trace[channel][k].init != INIT_NONE) begin
+      text = {text, $sformatf(" init_%s@%0d", board.trace[channel][k].init.name(), k)};
+    end
+    if (board.trace[channel][k].capture_done) begin
+      text = {text, $sformatf(" capture_bin_%0d@%0d", board.trace[channel][k].search_bin, k)};
+    end
+    if (board.trace[channel][k].seed_applied) begin
+      text = {text, $sformatf(" seed@%0d", k)};
+    end
+    if (board.trace[channel][k].lock_now && !board.trace[channel][k].declare) begin
+      text = {text, $sformatf(" lock@%0d", k)};
+    end
+    if (board.trace[channel][k].declare) begin
+      text = {text, $sformatf(" declare_%s@%0d", lock_rule(channel, 64'(k)), k)};
+    end
+  end
+  $display("HISTORY ch%02d%s", channel, text);
 endfunction
 
 // ==========================================================================
@@ -1110,8 +1189,9 @@ task automatic test_mode_change();
     @(tick);
     pending = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (acq_commit_at[c].size() != 0
-          && !(acq_settled(c) && acq_lock_since[c] > acq_commit_at[c][acq_commit_at[c].size()-1])) begin
+      if (acq_commit_at[c].size() != 0 && !(acq_settled(
+              c
+          ) && acq_lock_since[c] > acq_commit_at[c][acq_commit_at[c].size()-1])) begin
         pending = 1'b1;
       end
     end
@@ -1120,6 +1200,7 @@ task automatic test_mode_change();
   acq_finish();
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    acq_print_history(c);
     foreach (acq_commit_at[c][k]) begin
       acq_check_commit(
           c, acq_commit_at[c][k],
@@ -1536,18 +1617,31 @@ task automatic test_qam_set();
       rule = lock_rule(c, 64'(declared));
       $display("MEASURE ch%02d declaration before lock at %0d by %s", c, declared, rule);
       if (rule inside {"plateau", "saturation_or_timeout"}) begin
-        acq_fail($sformatf("channel %0d (%0d-QAM) restarted at symbol %0d by %s", c,
-                           stim[c].constellation, declared, rule));
+        acq_fail($sformatf(
+                 "channel %0d (%0d-QAM) restarted at symbol %0d by %s",
+                 c,
+                 stim[c].constellation,
+                 declared,
+                 rule
+                 ));
       end
       declared = acq_next_declare(c, 64'(declared) + 1);
     end
     $display(
         "OUTCOME ch%02d qam %0d cfo_hz %s first_lock %0d budget %0d declarations %0d before_lock %0d",
-        c, stim[c].constellation, acq_header(c, "cfo_hz"), acq_first_lock[c],
-        acq_qam_budget(stim[c].constellation), acq_declares(c), early);
-    if (acq_first_lock[c] < 0 || acq_first_lock[c] > longint'(acq_qam_budget(stim[c].constellation))) begin
-      acq_fail($sformatf("channel %0d (%0d-QAM) did not lock within %0d symbols", c,
-                         stim[c].constellation, acq_qam_budget(stim[c].constellation)));
+        c, stim[c].constellation, acq_header(c, "cfo_hz"), acq_first_lock[c], acq_qam_budget(
+        stim[c].constellation), acq_declares(c), early);
+    if (acq_first_lock[c] < 0 || acq_first_lock[c] > longint'(acq_qam_budget(
+            stim[c].constellation
+        ))) begin
+      acq_fail($sformatf(
+               "channel %0d (%0d-QAM) did not lock within %0d symbols",
+               c,
+               stim[c].constellation,
+               acq_qam_budget(
+                   stim[c].constellation
+               )
+               ));
     end
   end
 endtask
