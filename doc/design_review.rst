@@ -44,8 +44,9 @@ the README.
      - ``top_false_lock`` (after lock); ``top_false_acq`` (during
        acquisition, corrected by the frequency-search review: a turn of an
        unconverged equalizer must never lock off the grid and must lock on
-       the grid within 6,500 symbols; fails, three of six channels do not
-       lock in time)
+       the grid within 6,500 symbols, given after the search capture; fails,
+       and the same run without the turn fails the same checks, see the
+       README)
    * - 2
      - Near the capture bound the gain-one loop's standing rotation makes a
        true lock and a 72-degree state look alike on decision-error power.
