@@ -224,8 +224,9 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - 64-QAM at 0 and +-20 kHz and 256-QAM at 0 Hz, echo-free at 30 dB: a
        72-degree taps state after lock in AUTO and AUTO_GAIN1, and tap
        saturation, each declared within 2,000 symbols. 256-QAM runs at 0 Hz,
-       because at +-20 kHz neither model acquires it, with the search or
-       without (fails, see the README)
+       because at +-20 kHz neither model acquires it within 12,000 symbols,
+       and the floating-point model does not with the search off either
+       (fails, see the README)
    * - ``top_search_backlog``
      - sixteen channels whose captures end in sixteen consecutive slots, the
        last a backlogged 8 Msym/s channel running ahead on its samples, and
