@@ -220,12 +220,15 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        lock in AUTO and AUTO_GAIN1, and tap saturation, each declared within
        2,000 symbols
    * - ``top_search_backlog``
-     - sixteen channels whose captures end in sixteen consecutive slots, the
-       last a backlogged 8 Msym/s channel running ahead on its samples, and
-       the first reacquired while its request is in service: every symbol
-       matches the model, which applies each seed exactly at ``S + L``,
-       ``SEED`` matches the model, and channels 1 to 15 are identical to
-       solo runs of their case
+     - sixteen channels whose captures end in sixteen consecutive slots in
+       channel order, the last a backlogged 8 Msym/s channel running ahead
+       on its samples and paced at its own rate, and the first reacquired
+       while its request is in service: every symbol matches the model,
+       which applies each seed exactly at ``S + L``, ``SEED`` matches the
+       model, no sample is dropped or discarded (``OVF_FLAGS``,
+       ``CNT_OVERFLOW``, ``CNT_DISCARD`` and ``CNT_DROP`` read zero), and
+       channels 1 to 15 are identical to solo runs of their case. The
+       reacquire's landing is printed against its window
    * - ``top_search_stale``
      - enable, per-channel reset, ``REACQ``, a declaration (forced by tap
        saturation, with auto reacquire) and committed changes of loop mode
@@ -234,7 +237,11 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        service: every symbol matches the model, ``SEED`` matches it, the
        seed symbol seeds exactly the channels unlocked at its start, and
        every channel locks within 6,500 symbols of its last initialization.
-       Each case's landing is printed against its window
+       The channels of the group are released one at a time, so that their
+       requests queue in channel order, and the run lasts until every channel has held lock
+       past its seed symbol or has run 6,500 symbols past its last
+       initialization without one. Each case's landing is printed against
+       its window
    * - ``top_paper``
      - ACQ mode for 20,000 symbols: every output symbol matches the model, and
        the model's phase accumulator equals the running sum of its detector

@@ -35,14 +35,20 @@ localparam int unsigned SEARCH_BUTTERFLIES = 8 * (SEARCH_N / 2);
 localparam longint unsigned SEARCH_SERVICE_MIN = 64'(CAPTURE_WORDS) + 64'(SEARCH_BUTTERFLIES);
 localparam longint unsigned SEARCH_PATH_MAX = 48;
 
-// Backlogged channel: its lead past S, its partition and its pace
+// Backlogged channel: its lead past S and its partition. It is paced at its
+// own rate throughout, so every sample it is sent fits the partition as long
+// as the block serves the channel at that rate.
 localparam int unsigned BACKLOG_CHANNEL = 15;
 localparam int unsigned GROUP_SPAN = NUM_CHANNELS - 1;
 localparam int unsigned BACKLOG_STALE = 0;
 localparam longint unsigned BACKLOG_LEAD = 100;
-localparam real BACKLOG_PACE_HZ = 8.8e6;
 localparam int unsigned BACKLOG_PART_SIZE = 368;
 localparam int unsigned GROUP_PART_SIZE = 112;
+
+// The reacquire of the first request is written this many cycles after its
+// S retired, inside the window from SEARCH_PATH_MAX to SEARCH_SERVICE_MIN.
+localparam longint unsigned BACKLOG_REACQ_AT = 400;
+localparam longint unsigned SEARCH_RELEASE_TIMEOUT = 20000;
 
 // Staleness cases. A declaration is forced by tap saturation: both step
 // sizes at their largest from an age just past a window start, so the
@@ -57,6 +63,7 @@ localparam longint unsigned STALE_PICK_LEAD = 30;
 localparam longint unsigned STALE_DECLARE_AT = 250;
 localparam longint unsigned STALE_HELD = 256;
 localparam longint unsigned STALE_DECLARE_TIMEOUT = 200000;
+localparam longint unsigned STALE_SETTLE_CHECK = 1024;
 
 typedef enum int unsigned {
   STALE_ENABLE,
@@ -82,18 +89,20 @@ typedef struct {
   longint unsigned age;
 } stale_case_t;
 
-stale_kind_e     stale_kind      [NUM_CHANNELS];
-stale_when_e     stale_when      [NUM_CHANNELS];
-stale_kind_e     stale_second    [NUM_CHANNELS];
-bit              stale_has_second[NUM_CHANNELS];
-bit              search_member   [NUM_CHANNELS];
-bit              search_stop_at_s[NUM_CHANNELS];
-longint unsigned search_s_pick   [NUM_CHANNELS];
-longint unsigned search_s_retire [NUM_CHANNELS];
-int unsigned     search_position [NUM_CHANNELS];
-longint          search_landed   [NUM_CHANNELS];
-stale_case_t     stale_cases[$];
+stale_kind_e stale_kind[NUM_CHANNELS];
+stale_when_e stale_when[NUM_CHANNELS];
+stale_kind_e stale_second[NUM_CHANNELS];
+bit stale_has_second[NUM_CHANNELS];
+bit search_member[NUM_CHANNELS];
+bit search_stop_at_s[NUM_CHANNELS];
+longint unsigned search_s_pick[NUM_CHANNELS];
+longint unsigned search_s_retire[NUM_CHANNELS];
+int unsigned search_position[NUM_CHANNELS];
+longint search_landed[NUM_CHANNELS];
+stale_case_t stale_cases[$];
 longint unsigned stale_declare_base[NUM_CHANNELS];
+int unsigned search_seen;
+longint search_irq_cycle;
 
 function automatic bit search_is_test();
   return test_name inside {"search_backlog", "search_stale"};
@@ -109,11 +118,23 @@ endfunction
 // capture on 6 to 9 and, as a second case after their first, on 6 and 7,
 // and queued on 10 to 15.
 function automatic void search_configure();
-  stale_kind_e service[6] = '{STALE_DECLARE, STALE_ENABLE, STALE_RESET, STALE_REACQ, STALE_MODE,
-                              STALE_QAM};
+  stale_kind_e service[6] = '{
+      STALE_DECLARE,
+      STALE_ENABLE,
+      STALE_RESET,
+      STALE_REACQ,
+      STALE_MODE,
+      STALE_QAM
+  };
   stale_kind_e capture[4] = '{STALE_ENABLE, STALE_RESET, STALE_REACQ, STALE_MODE};
-  stale_kind_e queued[6] = '{STALE_ENABLE, STALE_RESET, STALE_REACQ, STALE_MODE, STALE_QAM,
-                             STALE_DECLARE};
+  stale_kind_e queued[6] = '{
+      STALE_ENABLE,
+      STALE_RESET,
+      STALE_REACQ,
+      STALE_MODE,
+      STALE_QAM,
+      STALE_DECLARE
+  };
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     search_member[c] = 1'b0;
     search_stop_at_s[c] = 1'b0;
@@ -168,9 +189,8 @@ endfunction
 // Stimulus index below which the channel's samples bring its model to
 // target symbols since its last reset. A copy of the model's front end is
 // run on the samples it has not yet been fed.
-function automatic longint unsigned search_sample_for(input int unsigned channel,
-                                                      input longint unsigned target,
-                                                      output longint unsigned reached);
+function automatic longint unsigned search_sample_for(
+    input int unsigned channel, input longint unsigned target, output longint unsigned reached);
   sal_model_pkg::sal_fe_model scratch;
   t2_t outputs[$];
   longint unsigned produced;
@@ -178,8 +198,8 @@ function automatic longint unsigned search_sample_for(input int unsigned channel
   int i;
   int q;
 
-  scratch = new board.model[channel].fe;
-  outputs = board.model[channel].t2_queue;
+  scratch  = new board.model[channel].fe;
+  outputs  = board.model[channel].t2_queue;
   produced = board.model[channel].symbols + 64'(outputs.size() / 2);
   foreach (board.pending[channel][k]) begin
     i = int'($signed(board.pending[channel][k].data[15:0]));
@@ -187,10 +207,10 @@ function automatic longint unsigned search_sample_for(input int unsigned channel
     scratch.push_sample(i, q, outputs);
   end
   produced = board.model[channel].symbols + 64'(outputs.size() / 2);
-  reached = produced;
+  reached  = produced;
   if (produced >= target) begin
-    fail($sformatf("channel %0d already has %0d symbols, hold wanted at %0d", channel, produced,
-                   target));
+    fail($sformatf(
+         "channel %0d already has %0d symbols, hold wanted at %0d", channel, produced, target));
   end
   index = source.taken[channel];
   while (index < stim[channel].samples.size()) begin
@@ -218,10 +238,50 @@ endfunction
 // Each member is held by its samples SEARCH_GATE_LEAD symbols short of its
 // capture end. Its sink credits are then withheld and its samples up to
 // SEARCH_AFTER_END symbols past the end are sent, so it runs on the credits
-// it holds and stops. Single credits bring every member to the same symbol,
-// and the release grants one credit to each member in channel order, so the
-// members run backlogged in channel order and their symbols S fall in
-// consecutive slots. The lead channel gets lead symbols past S instead.
+// it holds and stops. Single credits bring every member to the symbol before
+// its S. The lead channel gets lead symbols past S instead.
+//
+// The release frees one sink place per member with the credit gaps and the
+// m_axis_tready stalls turned off, so the members become eligible one cycle
+// apart in channel order. The last member is held one symbol further back
+// and picked alone before the release, which leaves the scheduler's round
+// robin pointing at channel 0, so the symbols S are picked in channel order
+// in consecutive slots. With in_turn set, each member is released only once
+// the previous member has picked its S, which keeps the channel order when
+// other channels share the scheduler.
+function automatic void search_note_s();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (!search_member[c]) begin
+      continue;
+    end
+    if (last_pick[c] == cycle && search_s_pick[c] == 0
+        && pick_count[c] - 1 == init_index[c] + SEARCH_CAPTURE_END) begin
+      search_s_pick[c] = cycle;
+      search_seen++;
+    end
+    if (search_s_pick[c] != 0 && search_s_retire[c] == 0 && last_retire[c] == cycle) begin
+      search_s_retire[c] = cycle;
+      search_seen++;
+    end
+  end
+endfunction
+
+// One sink place freed by the consumer taking a held symbol
+function automatic void search_free_place(input int unsigned channel);
+  sink.occupied[channel]--;
+  sink.free_places[channel]++;
+endfunction
+
+function automatic int unsigned search_last_member();
+  int unsigned last;
+  last = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c]) begin
+      last = c;
+    end
+  end
+  return last;
+endfunction
 task automatic search_wait_still(input string what);
   longint unsigned quiet;
   longint unsigned waits;
@@ -249,15 +309,17 @@ endtask
 function automatic void search_show(input string step);
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (search_member[c]) begin
-      $display("ALIGN %s ch%02d symbol %0d granted %0d free %0d occupied %0d sample %0d limit %0d taken %0d t2 %0d out_credit %0d in_flight %0d",
-               step, c, pick_count[c], sink.granted[c], sink.free_places[c], sink.occupied[c],
-               source.next_sample[c], source.limit[c], source.taken[c],
-               harness.dut.t2_count[c], harness.dut.out_credit[c], in_flight[c]);
+      $display(
+          "ALIGN %s ch%02d symbol %0d granted %0d free %0d occupied %0d sample %0d limit %0d taken %0d t2 %0d out_credit %0d in_flight %0d",
+          step, c, pick_count[c], sink.granted[c], sink.free_places[c], sink.occupied[c],
+          source.next_sample[c], source.limit[c], source.taken[c], harness.dut.t2_count[c],
+          harness.dut.out_credit[c], in_flight[c]);
     end
   end
 endfunction
 
-task automatic search_align(input int unsigned lead_channel, input longint unsigned lead);
+task automatic search_align(input int unsigned lead_channel, input longint unsigned lead,
+                            input bit in_turn);
   bit armed[NUM_CHANNELS];
   bit stopped;
   longint unsigned hold;
@@ -265,10 +327,14 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
   longint unsigned target[NUM_CHANNELS];
   longint unsigned common;
   longint unsigned waits;
+  longint unsigned back;
   int unsigned members;
-  int unsigned seen;
+  int unsigned last;
+  int unsigned ready_percent;
+  int unsigned credit_gap_percent;
 
   members = 0;
+  last = search_last_member();
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     armed[c] = !search_member[c];
     members += search_member[c] ? 1 : 0;
@@ -286,11 +352,12 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
         continue;
       end
       if (!armed[c] && search_age(c) + SEARCH_GATE_ARM >= SEARCH_CAPTURE_END) begin
-        hold = search_sample_for(c, init_index[c] + SEARCH_CAPTURE_END - SEARCH_GATE_LEAD,
-                                 target[c]);
+        back = SEARCH_GATE_LEAD + (!in_turn && c == last ? 1 : 0);
+        hold = search_sample_for(c, init_index[c] + SEARCH_CAPTURE_END - back, target[c]);
         if (hold < 64'(source.next_sample[c])) begin
-          fail($sformatf("channel %0d was sent sample %0d, hold wanted at %0d", c,
-                         source.next_sample[c], hold));
+          fail($sformatf(
+               "channel %0d was sent sample %0d, hold wanted at %0d", c, source.next_sample[c], hold
+               ));
         end
         source.hold_from(c, 32'(hold));
         armed[c] = 1'b1;
@@ -316,9 +383,12 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
   wait_cycles(SEARCH_GATE_SETTLE);
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (search_member[c]) begin
-      hold = search_sample_for(c, init_index[c] + SEARCH_CAPTURE_END + 1 +
+      hold = search_sample_for(
+          c,
+          init_index[c] + SEARCH_CAPTURE_END + 1 +
                                (c == lead_channel ? lead : search_stop_at_s[c] ? 0 : SEARCH_AFTER_END),
-                               reached);
+          reached
+      );
       source.burst_to(c, 32'(hold));
       source.hold_from(c, 32'(hold));
     end
@@ -333,8 +403,8 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
       common = pick_count[c];
     end
     if (search_member[c] && pick_count[c] > init_index[c] + SEARCH_CAPTURE_END) begin
-      fail($sformatf("channel %0d picked its symbol S on its held credits, at symbol %0d", c,
-                     pick_count[c]));
+      fail($sformatf(
+           "channel %0d picked its symbol S on its held credits, at symbol %0d", c, pick_count[c]));
     end
   end
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -342,11 +412,22 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
       if (sink.granted[c] != 0) begin
         fail($sformatf("channel %0d stopped with %0d credits", c, sink.granted[c]));
       end
-      sink.free_places[c] = 32'(common - pick_count[c]);
+      if (common - pick_count[c] > 64'(sink.occupied[c])) begin
+        fail($sformatf(
+             "channel %0d at symbol %0d, too far behind the group at %0d", c, pick_count[c], common
+             ));
+      end
       sink.withhold[c] = 1'b0;
+      if (in_turn || c != last) begin
+        repeat (int'(common - pick_count[c])) search_free_place(c);
+      end
     end
   end
   search_wait_still("on single credits");
+  if (!in_turn) begin
+    repeat (int'(common - pick_count[last])) search_free_place(last);
+    search_wait_still("after the last member's single credit");
+  end
   search_show("single");
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (search_member[c] && pick_count[c] != common) begin
@@ -354,43 +435,47 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
     end
   end
 
-  // Release, one credit to each member in channel order
+  // Release with the sink's random gaps turned off
+  ready_percent = sink.ready_percent;
+  credit_gap_percent = sink.credit_gap_percent;
+  sink.ready_percent = 100;
+  sink.credit_gap_percent = 0;
   sink.pointer = 0;
+  search_seen = 0;
+  $display("ALIGN %0d channels released at symbol %0d in cycle %0d, in turn %0d", members, common,
+           cycle, in_turn);
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-    if (search_member[c]) begin
-      sink.stall[c] = 0;
-      sink.free_places[c] = sink.places[c] - sink.occupied[c] - sink.granted[c];
-      if (!search_stop_at_s[c]) begin
-        source.hold_from(c, '1);
+    if (!search_member[c]) begin
+      continue;
+    end
+    search_free_place(c);
+    sink.stall[c] = 0;
+    if (!search_stop_at_s[c]) begin
+      source.hold_from(c, '1);
+    end
+    waits = 0;
+    while (in_turn && search_s_pick[c] == 0) begin
+      @(tick);
+      search_note_s();
+      waits++;
+      if (waits > SEARCH_RELEASE_TIMEOUT) begin
+        fail($sformatf("channel %0d never picked its S after its release", c));
       end
     end
   end
-  $display("ALIGN %0d channels released at symbol %0d in cycle %0d", members, common, cycle);
 
   // Picks and retires of each member's symbol S
-  seen = 0;
   waits = 0;
-  while (seen < 2 * members) begin
+  while (search_seen < 2 * members) begin
     @(tick);
+    search_note_s();
     waits++;
-    if (waits > 200000) begin
+    if (waits > SEARCH_RELEASE_TIMEOUT) begin
       fail("the group's symbols S were not all retired");
     end
-    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (!search_member[c]) begin
-        continue;
-      end
-      if (last_pick[c] == cycle && search_s_pick[c] == 0
-          && pick_count[c] - 1 == init_index[c] + SEARCH_CAPTURE_END) begin
-        search_s_pick[c] = cycle;
-        seen++;
-      end
-      if (search_s_pick[c] != 0 && search_s_retire[c] == 0 && last_retire[c] == cycle) begin
-        search_s_retire[c] = cycle;
-        seen++;
-      end
-    end
   end
+  sink.ready_percent = ready_percent;
+  sink.credit_gap_percent = credit_gap_percent;
 
   // Queue position from the order of the retires
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -407,6 +492,22 @@ task automatic search_align(input int unsigned lead_channel, input longint unsig
              search_s_retire[c], search_position[c]);
   end
   apb_write(REG_BLOCK_TIMEOUT, SEARCH_BLOCK_TIMEOUT_RESET);
+
+  // The queue must hold the members' requests in channel order
+  members = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (search_member[c]) begin
+      if (search_position[c] != members) begin
+        acq_fail($sformatf(
+                 "channel %0d request at queue position %0d, %0d in channel order",
+                 c,
+                 search_position[c],
+                 members
+                 ));
+      end
+      members++;
+    end
+  end
 endtask
 
 function automatic longint unsigned search_first_retire();
@@ -449,13 +550,26 @@ task automatic search_check_seed_registers();
     state = board.model[c].state();
     apb_read(seed_reg(c), data);
     $display("MEASURE ch%02d seed_register 0x%03h model seeded %0d bin %0d", c, data[8:0],
-             state.seeded, state.seed_bin);
+             state.seeded, search_bin(state.seed_bin));
     if (data[8] !== state.seeded || data[7:0] !== 8'(state.seed_bin)) begin
-      acq_fail($sformatf("SEED of channel %0d reads 0x%03h, model seeded %0d bin %0d", c,
-                         data[8:0], state.seeded, state.seed_bin));
+      acq_fail($sformatf(
+               "SEED of channel %0d reads 0x%03h, model seeded %0d bin %0d",
+               c,
+               data[8:0],
+               state.seeded,
+               state.seed_bin
+               ));
     end
   end
 endtask
+
+// Signed value of a bin, read through an 8-bit variable so that no upper
+// bits reach the display
+function automatic int search_bin(input bin_t bin);
+  logic [7:0] raw;
+  raw = 8'(bin);
+  return raw[7] ? int'(raw) - 256 : int'(raw);
+endfunction
 
 // Position in the trace of the last initialization, or -1
 function automatic longint search_last_init(input int unsigned channel);
@@ -487,13 +601,70 @@ function automatic void search_check_seeded(input int unsigned channel);
   unlocked = !board.trace[channel][at-1].state.locked;
   if (board.trace[channel][at].state.seeded != unlocked || board.trace[channel][at-1].state.seeded)
       begin
-    acq_fail($sformatf("channel %0d: seeded %0d at the seed symbol %0d with locked %0d before it",
-                       channel, board.trace[channel][at].state.seeded, at - first, !unlocked));
+    acq_fail($sformatf(
+             "channel %0d: seeded %0d at the seed symbol %0d with locked %0d before it",
+             channel,
+             board.trace[channel][at].state.seeded,
+             at - first,
+             !unlocked
+             ));
   end
-  $display("MEASURE ch%02d seed symbol %0d after initialization at %0d, locked before %0d, seeded %0d, bin %0d",
-           channel, at - first, first, !unlocked, board.trace[channel][at].state.seeded,
-           board.trace[channel][at].state.seed_bin);
+  $display(
+      "MEASURE ch%02d seed symbol %0d after initialization at %0d, locked before %0d, seeded %0d, bin %0d",
+      channel, at - first, first, !unlocked, board.trace[channel][at].state.seeded, search_bin(
+      board.trace[channel][at].state.seed_bin));
 endfunction
+
+// ==========================================================================
+// Samples accepted
+// ==========================================================================
+// The models are fed every sample that s_axis transfers, so each of them
+// must also have reached its partition. The overflow interrupt is enabled
+// beside the declaration one, and the first cycle irq is high is kept to
+// tell an overflow apart in the log.
+task automatic search_watch_irq();
+  apb_write(REG_IRQ_ENABLE, (32'(1) << IRQ_DECLARE) | (32'(1) << IRQ_OVERFLOW));
+  search_irq_cycle = -1;
+  fork
+    begin
+      while (search_irq_cycle < 0) begin
+        @(tick);
+        if (harness.irq === 1'b1) begin
+          search_irq_cycle = longint'(cycle);
+          $display("IRQ first raised in cycle %0d", cycle);
+        end
+      end
+    end
+  join_none
+endtask
+
+task automatic search_check_no_drops(input bit all_counters);
+  logic [31:0] data;
+  apb_read(REG_OVF_FLAGS, data);
+  if (data[15:0] != 0) begin
+    acq_fail($sformatf(
+             "OVF_FLAGS reads 0x%04h, first interrupt in cycle %0d", data[15:0], search_irq_cycle));
+  end
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    apb_read(chan_reg(c, REG_CNT_OVERFLOW), data);
+    if (data != 0) begin
+      acq_fail($sformatf("CNT_OVERFLOW of channel %0d reads %0d", c, data));
+    end
+    if (all_counters) begin
+      apb_read(chan_reg(c, REG_CNT_DISCARD), data);
+      if (data != 0) begin
+        acq_fail($sformatf("CNT_DISCARD of channel %0d reads %0d", c, data));
+      end
+      apb_read(chan_reg(c, REG_CNT_DROP), data);
+      if (data != 0) begin
+        acq_fail($sformatf("CNT_DROP of channel %0d reads %0d", c, data));
+      end
+    end
+  end
+endtask
 
 // ==========================================================================
 // Seed latency under a full queue
@@ -502,30 +673,44 @@ endfunction
 // backlogged at 8 Msym/s. Channel 0 is reacquired while its request is in
 // service, so its result is stale and the request of channel 15 waits
 // behind it and fourteen more. Every symbol is checked against the model,
-// which applies each seed exactly at S + L.
+// which applies each seed exactly at S + L, and no sample may be dropped.
 task automatic test_search_backlog();
   longint unsigned applied;
   longint unsigned first;
   longint unsigned last;
   longint unsigned seed_pick;
   longint unsigned waits;
+  longint unsigned low;
+  longint unsigned high;
+  longint landed;
+  string how;
   real per_symbol;
 
   search_check_reset_registers();
   acq_start();
-  search_align(BACKLOG_CHANNEL, BACKLOG_LEAD);
-  source.set_rate(BACKLOG_CHANNEL, BACKLOG_PACE_HZ);
+  search_watch_irq();
+  search_align(BACKLOG_CHANNEL, BACKLOG_LEAD, 1'b0);
 
   // The first request is in service, then made stale
+  if (cycle < search_s_retire[BACKLOG_STALE] + BACKLOG_REACQ_AT) begin
+    wait_cycle(search_s_retire[BACKLOG_STALE] + BACKLOG_REACQ_AT);
+  end
   reacq_tracked(BACKLOG_STALE, applied);
   search_landed[BACKLOG_STALE] = longint'(reacq_pick_cycle[BACKLOG_STALE]);
-  $display("MEASURE ch%02d reacquired at symbol %0d, %0d cycles after its S retired", BACKLOG_STALE,
-           applied, reacq_pick_cycle[BACKLOG_STALE] - search_s_retire[BACKLOG_STALE]);
-  if (search_position[BACKLOG_STALE] != 0
-      || reacq_pick_cycle[BACKLOG_STALE] >= search_s_retire[BACKLOG_STALE] + SEARCH_SERVICE_MIN) begin
-    acq_fail($sformatf("channel %0d reacquire not placed while its request is in service",
-                       BACKLOG_STALE));
+  low = search_s_retire[BACKLOG_STALE] + SEARCH_PATH_MAX;
+  high = search_s_retire[BACKLOG_STALE] + SEARCH_SERVICE_MIN;
+  landed = search_landed[BACKLOG_STALE] - longint'(search_s_retire[BACKLOG_STALE]);
+  how = "exact";
+  if (search_position[BACKLOG_STALE] != 0 || search_landed[BACKLOG_STALE] <= longint'(low)
+      || search_landed[BACKLOG_STALE] >= longint'(high)) begin
+    how = "outside the in-service window";
+    acq_fail($sformatf(
+             "channel %0d reacquire not placed while its request is in service", BACKLOG_STALE));
   end
+  $display(
+      "PLACE ch%02d REACQ STALE_IN_SERVICE: position %0d, landed %0d cycles after its S retired (symbol %0d), window %0d to %0d, %s",
+      BACKLOG_STALE, search_position[BACKLOG_STALE], landed, applied, SEARCH_PATH_MAX,
+      SEARCH_SERVICE_MIN, how);
 
   // Seed symbol of the backlogged channel
   waits = 0;
@@ -536,8 +721,9 @@ task automatic test_search_backlog();
     if (waits > 2000000) begin
       fail("the backlogged channel never reached its seed symbol");
     end
-    if (last_pick[BACKLOG_CHANNEL] == cycle
-        && search_age(BACKLOG_CHANNEL) - 1 == SEARCH_SEED_AGE) begin
+    if (last_pick[BACKLOG_CHANNEL] == cycle && search_age(
+            BACKLOG_CHANNEL
+        ) - 1 == SEARCH_SEED_AGE) begin
       seed_pick = cycle;
     end
   end
@@ -564,6 +750,7 @@ task automatic test_search_backlog();
       BACKLOG_CHANNEL, seed_pick - search_s_retire[BACKLOG_CHANNEL], per_symbol,
       NUM_CHANNELS * SEARCH_SERVICE_MAX);
 
+  search_check_no_drops(1'b1);
   search_check_seed_registers();
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (stim[c] != null && c != BACKLOG_STALE) begin
@@ -695,9 +882,65 @@ task automatic stale_apply(input int unsigned channel, input stale_kind_e kind,
   $display("STALE ch%02d %s %s landed at cycle %0d", channel, kind.name(), when.name(), landed);
 endtask
 
+// A channel is settled once it has shown lock for STALE_HELD symbols past
+// its seed symbol, or once its model has run ACQ_LOCK_LIMIT symbols past its
+// last initialization with no lock, which no later symbol can mend.
+function automatic bit stale_settled(input int unsigned channel);
+  longint first;
+  first = search_last_init(channel);
+  if (acq_lock_shown[channel] && acq_beats[channel] - acq_lock_since[channel] >= STALE_HELD
+      && search_age(
+          channel
+      ) > SEARCH_SEED_AGE) begin
+    return 1'b1;
+  end
+  if (first < 0 || longint'(board.trace[channel].size()) - first <= longint'(ACQ_LOCK_LIMIT)) begin
+    return 1'b0;
+  end
+  for (longint k = first; k <= first + longint'(ACQ_LOCK_LIMIT); k++) begin
+    if (board.trace[channel][k].symbol.lock) begin
+      return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
+// Every initialization in the model's trace, with the seed symbol that
+// follows it and the first lock after it
+function automatic void stale_print_inits(input int unsigned channel);
+  longint lock_at;
+  longint at;
+  for (longint k = 0; k < longint'(board.trace[channel].size()); k++) begin
+    if (board.trace[channel][k].init == INIT_NONE) begin
+      continue;
+    end
+    lock_at = -1;
+    for (longint j = k; j < longint'(board.trace[channel].size()); j++) begin
+      if (j > k && board.trace[channel][j].init != INIT_NONE) begin
+        break;
+      end
+      if (board.trace[channel][j].symbol.lock) begin
+        lock_at = j - k;
+        break;
+      end
+    end
+    at = k + longint'(SEARCH_SEED_AGE);
+    if (at < longint'(board.trace[channel].size())) begin
+      $display("INIT ch%02d %s at %0d, seed symbol seeded %0d bin %0d, lock %0d symbols after it",
+               channel, board.trace[channel][k].init.name(), k,
+               board.trace[channel][at].state.seeded, search_bin(
+               board.trace[channel][at].state.seed_bin), lock_at);
+    end else begin
+      $display("INIT ch%02d %s at %0d, run ends before its seed symbol, lock %0d symbols after it",
+               channel, board.trace[channel][k].init.name(), k, lock_at);
+    end
+  end
+endfunction
+
 task automatic test_search_stale();
   bit done[NUM_CHANNELS];
   bit second_done[NUM_CHANNELS];
+  bit settled[NUM_CHANNELS];
   bit pending;
   longint unsigned t0;
   longint unsigned at[NUM_CHANNELS];
@@ -714,9 +957,11 @@ task automatic test_search_stale();
     done[c] = stale_when[c] != STALE_IN_CAPTURE
         && !(search_member[c] && stale_kind[c] == STALE_DECLARE);
     second_done[c] = !stale_has_second[c];
+    settled[c] = stim[c] == null;
   end
   search_check_reset_registers();
   acq_start();
+  search_watch_irq();
 
   // During the capture, and the divergence of the declaring group members
   // just past the window start before S
@@ -744,12 +989,12 @@ task automatic test_search_stale();
   end while (pending);
 
   // Queued and in service, against the first retire of the group
-  search_align(NUM_CHANNELS, 0);
+  search_align(NUM_CHANNELS, 0, 1'b1);
   t0 = search_first_retire();
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (stale_when[c] == STALE_IN_SERVICE && stale_kind[c] != STALE_DECLARE) begin
-      low = SEARCH_PATH_MAX + 64'(search_position[c]) * SEARCH_SERVICE_MAX;
-      high = 64'(search_position[c] + 1) * SEARCH_SERVICE_MIN;
+      low   = SEARCH_PATH_MAX + 64'(search_position[c]) * SEARCH_SERVICE_MAX;
+      high  = 64'(search_position[c] + 1) * SEARCH_SERVICE_MIN;
       at[c] = t0 + (low + high) / 2 - stale_lead(stale_kind[c]);
       if (low >= high) begin
         at[c] = t0 + low + 8 - stale_lead(stale_kind[c]);
@@ -785,27 +1030,37 @@ task automatic test_search_stale();
     stale_apply(order[k], stale_kind[order[k]], stale_when[order[k]], landed);
   end
 
-  // Second cases during the capture, and every channel held in lock
+  // Second cases during the capture, and every channel settled
   do begin
     @(tick);
     pending = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (!second_done[c]) begin
         pending = 1'b1;
-        if (stale_second[c] == STALE_DECLARE && search_age(c) >= STALE_DIVERGE_AGE
-            || stale_second[c] != STALE_DECLARE && search_age(c) >= STALE_CAPTURE_AGE) begin
+        if (stale_second[c] == STALE_DECLARE && search_age(
+                c
+            ) >= STALE_DIVERGE_AGE || stale_second[c] != STALE_DECLARE && search_age(
+                c
+            ) >= STALE_CAPTURE_AGE) begin
           stale_apply(c, stale_second[c], STALE_IN_CAPTURE, landed);
           second_done[c] = 1'b1;
         end
-      end else if (stim[c] != null && !(acq_lock_shown[c]
-                   && acq_beats[c] - acq_lock_since[c] >= STALE_HELD
-                   && search_age(c) > SEARCH_SEED_AGE)) begin
+      end else if (stim[c] != null && !settled[c]) begin
         pending = 1'b1;
       end
     end
+    if (cycle % STALE_SETTLE_CHECK == 0) begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        settled[c] = stim[c] == null || stale_settled(c);
+      end
+    end
   end while (pending && !source.done());
+  if (pending) begin
+    $display("STALE the stimulus ran out before every channel settled");
+  end
   search_stop_sources();
   acq_finish();
+  search_check_no_drops(1'b0);
 
   // Placement of each case. The in-service and queued windows rest on the
   // bounds of the service time, so a case outside them is reported, and a
@@ -825,29 +1080,31 @@ task automatic test_search_stale();
         end
       end
       STALE_IN_QUEUE: begin
-        low = search_s_retire[stale_cases[k].channel];
+        low  = search_s_retire[stale_cases[k].channel];
         high = t0 + 64'(search_position[stale_cases[k].channel]) * SEARCH_SERVICE_MIN;
         if (stale_cases[k].landed <= longint'(low) || stale_cases[k].landed >= longint'(high)) begin
           how = "outside the queued time";
         end
       end
       default: begin
-        low = SEARCH_START_RESET;
+        low  = SEARCH_START_RESET;
         high = SEARCH_CAPTURE_END;
         if (stale_cases[k].age < low || stale_cases[k].age > high) begin
           how = "outside the capture";
         end
       end
     endcase
-    $display("PLACE ch%02d %s %s: position %0d, landed %0d cycles after the first S (age %0d), window %0d to %0d, %s",
-             stale_cases[k].channel, stale_cases[k].kind.name(), stale_cases[k].when.name(),
-             search_position[stale_cases[k].channel], stale_cases[k].landed - longint'(t0),
-             stale_cases[k].age, stale_cases[k].when == STALE_IN_CAPTURE ? low : low - t0,
-             stale_cases[k].when == STALE_IN_CAPTURE ? high : high - t0, how);
+    $display(
+        "PLACE ch%02d %s %s: position %0d, landed %0d cycles after the first S (age %0d), window %0d to %0d, %s",
+        stale_cases[k].channel, stale_cases[k].kind.name(), stale_cases[k].when.name(),
+        search_position[stale_cases[k].channel], stale_cases[k].landed - longint'(t0),
+        stale_cases[k].age, stale_cases[k].when == STALE_IN_CAPTURE ? low : low - t0,
+        stale_cases[k].when == STALE_IN_CAPTURE ? high : high - t0, how);
     placed += how == "exact" ? 1 : 0;
     if (how == "outside the capture") begin
-      acq_fail($sformatf("channel %0d %s landed %s", stale_cases[k].channel,
-                         stale_cases[k].kind.name(), how));
+      acq_fail($sformatf(
+               "channel %0d %s landed %s", stale_cases[k].channel, stale_cases[k].kind.name(), how
+               ));
     end
   end
   $display("MEASURE stale_cases_placed_exactly %0d of %0d", placed, stale_cases.size());
@@ -865,12 +1122,17 @@ task automatic test_search_stale();
         break;
       end
     end
-    $display("OUTCOME ch%02d %s %s, lock %0d symbols after the last initialization, declarations %0d",
-             c, stale_kind[c].name(), stale_when[c].name(),
-             lock_at < 0 ? -1 : lock_at - first_init, acq_declares(c));
+    stale_print_inits(c);
+    $display(
+        "OUTCOME ch%02d %s %s, lock %0d symbols after the last initialization at %0d, run %0d symbols past it, declarations %0d",
+        c, stale_kind[c].name(), stale_when[c].name(), lock_at < 0 ? -1 : lock_at - first_init,
+        first_init, longint'(board.trace[c].size()) - first_init, acq_declares(c));
     if (lock_at < 0 || lock_at - first_init > longint'(ACQ_LOCK_LIMIT)) begin
-      acq_fail($sformatf("channel %0d did not lock within %0d symbols of its last initialization",
-                         c, ACQ_LOCK_LIMIT));
+      acq_fail($sformatf(
+               "channel %0d did not lock within %0d symbols of its last initialization",
+               c,
+               ACQ_LOCK_LIMIT
+               ));
     end
   end
   search_check_seed_registers();
