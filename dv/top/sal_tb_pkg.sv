@@ -297,6 +297,12 @@ package sal_tb_pkg;
       stim[c] = channel_stim;
       step[c] = longint'(2.0 * channel_stim.symbol_rate_hz / CLOCK_HZ * PACE_SCALE + 0.5);
       phase[c] = longint'(rng.next());
+
+      // Channels of one rate then present their samples in channel order,
+      // as a channelizer emitting its channels in turn would
+      if ($test$plusargs("pace_in_phase")) begin
+        phase[c] = 0;
+      end
       due[c] = 0;
       early[c] = 0;
       next_sample[c] = 0;
