@@ -620,8 +620,20 @@ endfunction
 // ==========================================================================
 // The models are fed every sample that s_axis transfers, so each of them
 // must also have reached its partition. The overflow interrupt is enabled
-// beside the declaration one, and the first cycle irq is high is kept to
-// tell an overflow apart in the log.
+// beside the declaration one. The models run ahead of the block, so irq
+// rising while no model has declared can only be an overflow, and the test
+// stops there rather than at the symbols that the dropped sample spoils.
+function automatic longint unsigned search_model_declares();
+  longint unsigned total;
+  total = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] != null) begin
+      total += acq_declares(c);
+    end
+  end
+  return total;
+endfunction
+
 task automatic search_watch_irq();
   apb_write(REG_IRQ_ENABLE, (32'(1) << IRQ_DECLARE) | (32'(1) << IRQ_OVERFLOW));
   search_irq_cycle = -1;
@@ -631,7 +643,18 @@ task automatic search_watch_irq();
         @(tick);
         if (harness.irq === 1'b1) begin
           search_irq_cycle = longint'(cycle);
-          $display("IRQ first raised in cycle %0d", cycle);
+          $display("IRQ first raised in cycle %0d, %0d declarations in the models", cycle,
+                   search_model_declares());
+          if (search_model_declares() == 0) begin
+            for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+              if (stim[c] != null) begin
+                $display("IRQ ch%02d samples sent %0d, model symbols %0d, symbols received %0d", c,
+                         board.samples[c], board.model[c].symbols, board.received[c]);
+              end
+            end
+            fail($sformatf(
+                 "a sample was dropped on a full partition, irq raised in cycle %0d", cycle));
+          end
         end
       end
     end
