@@ -200,21 +200,30 @@ design with the frequency search unless the row says otherwise.
   for 512 symbols before the stream ends, four of them never reaching a
   commit, each with two declarations, and channel 2 locks 11.2 degrees off the
   grid after its commit.
-- `top_search_backlog` fails. The sixteen channels reach their
-  capture-completing symbols together, but the release does not run them in
-  channel order, so the reacquire meant to land while channel 0's request is
-  in service lands outside it. Channel 15 (8 Msym/s, backlogged) differs from
-  the model at symbols 1,648 and 1,649 (for example soft I 182 where the model
-  gives 185), before its seed symbol and long after its capture. The cause is
-  not known: a sample dropped by the test's pacing of that channel and a
-  fault of the design have not been told apart, so it stands as a possible
-  data corruption.
-- `top_search_stale` fails: after a reset and a constellation change that
-  land while their requests are queued, channels 11 and 14 are declared once
-  and do not lock within 6,500 symbols of the last initialization before the
-  run ends, and one reacquire meant to land in service lands after it.
-  Sixteen of the eighteen cases are placed as intended, and every symbol of
-  the run matched the model.
+- `top_search_backlog` fails on a throughput fault of the block, not on
+  corrupt data. The sixteen captures end in sixteen consecutive slots in
+  channel order and the reacquire of channel 0 lands 450 cycles after its
+  symbol S retired, while its request is in service. After the release the
+  scheduler picks channel 15 (8 Msym/s, 100 symbols ahead on its samples,
+  paced at its own rate) only once every 57 cycles, in step with the other
+  fifteen channels at 5.86 Msym/s, although it has two T/2 samples, an output
+  credit and no symbol in flight for about half of the cycles and about 100
+  of every 667 slots stay empty. By cycle 89,224 it has sent 1,524 symbols,
+  exactly as many as each of the others, its 368-sample partition
+  overflows and the dropped sample spoils symbol 1,710 onwards. The earlier
+  mismatch at symbol 1,648 was the same overflow, reached sooner because the
+  test then paced the channel at 8.8 Msym/s. The same sixteen channels
+  without the search test overflow channel 15 at symbol 284 when the
+  samples of the equal-rate channels arrive in channel order
+  (`+test=mix16 +stim=build/stim/search_backlog +stall=0 +pace_in_phase`)
+  and pass with random pacing phases.
+- `top_search_stale` fails on one late lock. The eighteen cases land in
+  their windows, every symbol and `SEED` match the model, and no sample is
+  dropped. Channel 1, enabled while its request is in service, is seeded
+  with bin 116 for its offset of -100 kHz (about bin -70) and neither locks
+  nor is declared within 6,500 symbols of the enable, an acquisition miss as
+  in the first item. Channels 0, 2 and 11 also get bins far from their
+  offsets after their initializations and lock within 2,900 symbols.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
 - The seed of a channel that locks on its seed symbol (window mean added to
