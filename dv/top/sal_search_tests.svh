@@ -620,15 +620,15 @@ endfunction
 // ==========================================================================
 // The models are fed every sample that s_axis transfers, so each of them
 // must also have reached its partition. The overflow interrupt is enabled
-// beside the declaration one. The models run ahead of the block, so irq
-// rising while no model has declared can only be an overflow, and the test
-// stops there rather than at the symbols that the dropped sample spoils.
+// beside the declaration one. irq rising while neither the block's retires
+// nor the models have declared can only be an overflow, and the test stops
+// there rather than at the symbols that the dropped sample spoils.
 function automatic longint unsigned search_model_declares();
   longint unsigned total;
   total = 0;
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     if (stim[c] != null) begin
-      total += acq_declares(c);
+      total += acq_declares(c) + declare_count[c];
     end
   end
   return total;
@@ -643,7 +643,7 @@ task automatic search_watch_irq();
         @(tick);
         if (harness.irq === 1'b1) begin
           search_irq_cycle = longint'(cycle);
-          $display("IRQ first raised in cycle %0d, %0d declarations in the models", cycle,
+          $display("IRQ first raised in cycle %0d, %0d declarations retired or modelled", cycle,
                    search_model_declares());
           if (search_model_declares() == 0) begin
             for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
