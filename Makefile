@@ -574,22 +574,27 @@ paper: $(if $(PAPER_READY),,$(BUILD_DIR)/top_paper/status) $(BUILD_DIR)/stim/pap
 
 # Capture edge at 8 Msym/s in ACQ, AUTO and AUTO_GAIN1, and acquisition of
 # 16- to 256-QAM, outside continuous integration. Every symbol is checked against
-# the model, and OUTCOME lines give each channel's offset, mode and locks.
+# the model, and OUTCOME lines give each channel's offset, mode and locks. A
+# capture-edge channel whose state at the end differs from the outcome that
+# the algorithm specification states for its mode fails the target.
 EDGE_DIR = $(BUILD_DIR)/edge
 QAM_DIR  = $(BUILD_DIR)/qam
 
 edge: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/acq_edge8/done
-	@for mode in acq auto auto_gain1; do \
+	@failed=0; \
+	for mode in acq auto auto_gain1; do \
 	  mkdir -p $(EDGE_DIR)/$$mode; \
-	  if ! { $(call top_run,+test=edge +seed=18 +loop=$$mode +stim=$(BUILD_DIR)/stim/acq_edge8 \
-	      +out=$(EDGE_DIR)/$$mode,$(EDGE_DIR)/run_$$mode.log); }; then \
-	    tail -n 20 $(EDGE_DIR)/run_$$mode.log; \
-	    echo "edge: FAIL"; \
-	    exit 1; \
+	  if $(call top_run,+test=edge +seed=18 +loop=$$mode +stim=$(BUILD_DIR)/stim/acq_edge8 \
+	      +out=$(EDGE_DIR)/$$mode,$(EDGE_DIR)/run_$$mode.log); then \
+	    grep '^OUTCOME' $(EDGE_DIR)/run_$$mode.log; \
+	  else \
+	    grep -E '^(OUTCOME|ACQFAIL|MISMATCH)' $(EDGE_DIR)/run_$$mode.log; \
+	    tail -n 3 $(EDGE_DIR)/run_$$mode.log; \
+	    failed=1; \
 	  fi; \
-	  grep '^OUTCOME' $(EDGE_DIR)/run_$$mode.log; \
-	done
-	@echo "edge: every symbol matches the model"
+	done; \
+	if [ $$failed -eq 0 ]; then echo "edge: PASS"; else echo "edge: FAIL"; fi; \
+	exit $$failed
 
 # The other-constellation sets qam_set (16- and 64-QAM) and qam_set_hi (128-
 # and 256-QAM) first, where each channel must lock within its budget with no

@@ -426,8 +426,9 @@ at the start of the symbol::
                theta' = wrap24(theta + (E >>> kp) + integ')
 
 ``inc`` is ``integ`` in ``AUTO_GAIN1`` and zero in ``ACQ``, so ``ACQ`` is the
-documents' loop exactly and ``AUTO_GAIN1`` adds the search's seed as a fixed
-per-symbol increment (4.7.5).
+documents' loop exactly and ``AUTO_GAIN1`` adds a per-symbol increment, set
+by the search's seed (4.7.5) and by the mean detector output of every
+64-symbol window (5.1).
 
 .. list-table:: Loop form and gains by mode
    :header-rows: 1
@@ -456,9 +457,13 @@ per-symbol increment (4.7.5).
 ``tracking`` is set at initialization when the mode is ``TRK`` and at lock in
 ``AUTO`` and ``AUTO_GAIN1`` (5.1). In ``AUTO`` the gear shift at lock changes
 only the gains: both gain sets act on the same integrator, so the frequency
-estimate carries over. In ``AUTO_GAIN1`` the mean detector output of the last
-lock window is added to the integrator at lock, because the gain-one loop
-lags by the part of the offset that its fixed increment does not cover.
+estimate carries over. In ``AUTO_GAIN1`` the gain-one loop lags by the part
+of the offset that its increment does not cover, and that lag is the mean
+detector output. Every 64-symbol window in gain-one form, the lock window
+included, therefore adds its mean to the integrator, so the increment
+follows the offset from window to window and the lag of the next window is
+only the noise of one window mean. At lock the integrator already holds the
+offset, and the PI form starts from it.
 
 In gain-one form the phase accumulator is exactly the running sum of detector
 outputs, which is the documents' recursion for the rotated boundary. Symbol
@@ -654,18 +659,21 @@ seed-table entry of its channel (4.7.6). When the entry is present and
 belongs to the channel's current search epoch, the symbol writes
 ``seed_bin' = b``, and when ``locked`` is also clear at the start of the
 symbol it writes ``integ' = seed`` and ``seeded' = 1``. The seed replaces the
-integrator value that the phase loop of 4.6 produced for this symbol, before
-the lock detector of 5.1 runs, so an ``AUTO_GAIN1`` lock on the same symbol
-adds its window mean to the seed. ``theta`` keeps the value the loop produced.
+integrator value that the phase loop of 4.6 produced for this symbol, and
+the window mean of 5.1 is not added on this symbol, because that mean was
+measured against the increment that the seed replaces. ``theta`` keeps the
+value the loop produced.
 A locked channel keeps its loop, and an entry that is absent or stale, which a
 correct design never reads, changes nothing.
 
 After the seed ``AUTO`` runs its PI loop on the acquisition gains from the
-seeded integrator. ``AUTO_GAIN1`` runs the gain-one loop with ``integ`` as a
-fixed increment, ``theta' = wrap24(theta + E + integ)``, and at lock adds the
-mean detector output of the last lock window to ``integ`` (5.1). Before a
-seed or a lock ``integ`` is zero in ``AUTO_GAIN1``, so the loop is the
-documents' loop until then.
+seeded integrator. ``AUTO_GAIN1`` runs the gain-one loop with ``integ`` as an
+increment, ``theta' = wrap24(theta + E + integ)``, and every later window in
+gain-one form adds its mean detector output to ``integ`` (5.1). Before the
+first window ends ``integ`` is zero in ``AUTO_GAIN1``, so the first 64
+symbols run the documents' loop. A seed more than one bin off leaves the
+loop a residual lag that the window means then take up, as long as the eye
+of the residual rotation is open enough for the mean to point towards it.
 
 The plan froze the loop and held the taps at the centre spike from the
 initialization to the seed. On the floating-point model that locked 32 of
@@ -713,6 +721,63 @@ symbol ``S`` is therefore written at most 660 symbols after ``S``. The
 carrier reads the table in the seed symbol's slot, before its retire, and
 ``L = 704`` leaves 44 symbols (1,452 cycles) for the request's path from the
 retire of ``S`` to the queue and from the table to that read.
+
+4.8 Offset Range by Mode
+------------------------
+
+The documents bound the capture of the rotational detector at pi/18 per
+symbol, 222.2 kHz at 8 Msym/s. That bound holds for a noiseless eye. The
+gain-one loop stands off the grid by the whole offset, and it copies the
+phase noise of each symbol into the derotation of the next, so ``ACQ`` works
+well inside the bound only. ``AUTO`` and ``AUTO_GAIN1`` remove the standing
+rotation, by the PI integrator and by the window increment of 5.1, and their
+range is that of the search, plus and minus ``1 / (8 D)`` of a cycle per
+symbol (250 kHz at 8 Msym/s), and beyond it that of the loop's own pull-in.
+
+The expected outcome on 32-QAM at 15 dB, 8 Msym/s and 8,000 symbols, with
+and without the documents' echoes, is given in the table below. The outcome
+is the lock bit of the last symbol.
+
+.. list-table:: Outcome at plus and minus 215 and 230 kHz, 8 Msym/s
+   :header-rows: 1
+
+   * - Mode
+     - Offset
+     - Outcome
+     - Reason
+   * - ``ACQ``
+     - 215 kHz, inside pi/18
+     - not locked
+     - The standing rotation of 9.7 degrees leaves the outer points 1.2
+       degrees from a decision boundary, and the copied phase noise at 15 dB
+       breaks the decisions in bursts, so the eps variance stays above
+       ``LOCK_VAR`` or a lock is declared by the unlock rule.
+   * - ``ACQ``
+     - 230 kHz, outside pi/18
+     - not locked
+     - The standing rotation of 10.35 degrees crosses decision boundaries
+       without noise.
+   * - ``AUTO``
+     - 215 and 230 kHz
+     - locked
+     - Both offsets lie within the search's range, and the PI integrator
+       takes up the offset from the seed or from the loop's own pull-in.
+   * - ``AUTO_GAIN1``
+     - 215 and 230 kHz
+     - locked
+     - The window means move the increment to the offset, at once from a
+       seed within one bin and over several windows from a wrong seed, and
+       the lock starts the PI form from it.
+
+``ACQ`` is the documents' loop exactly (9.2), so it is not changed to widen
+its range, and ``AUTO_GAIN1`` is the gain-one mode for offsets near the
+bound. On the floating-point model, without echoes at 15 dB and 8 Msym/s,
+``ACQ`` held no lock at 100, 150, 180, 200 and 215 kHz, and at 30 dB its lock
+at 100 kHz slipped by a quarter turn nine times in 4,700 symbols. Before the
+window increment ``AUTO_GAIN1`` depended on the search and held lock at the
+end on five of the eight channels of this case on the model, because the
+first peak of the search missed the offset by more than one bin on five of
+them. With it the model holds lock on all eight.
 
 5 Lock Detector
 ===============
@@ -825,6 +890,10 @@ in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
         pwr_hist = {pwr_hist[2], pwr_hist[1], pwr_hist[0], pwr256}
         pwr256 = var_sum = sat_sum = flag_sum = 0
 
+    if (win_count[5:0] == 63 and loop_mode == AUTO_GAIN1 and not tracking
+            and not seed_applied and not declare):
+        integ = wrap24(integ + seed)              # gain-one increment
+
     win_count = wrap8(win_count + 1)
     age       = min(age + 1, 4095)
 
@@ -833,16 +902,15 @@ in the derotated frame, so ``qt(+18)`` comes from ``zp`` and ``qt(-18)`` from
         tracking = (loop_mode == TRK)
     elif lock_now:
         locked = 1, lock_run = 0, bad_run = 0, acq_windows = 0
-        if loop_mode == AUTO:
+        if loop_mode == AUTO or loop_mode == AUTO_GAIN1:
             tracking = 1
-        if loop_mode == AUTO_GAIN1:
-            tracking = 1
-            integ    = wrap24(integ + seed)
 
-``pwr_hist[0]`` is the newest completed window. When the integrator is seeded
-at lock, the sum replaces the integrator value that the phase loop of 4.6
-produced for this symbol (in gain-one form, the value at the start of the
-symbol), and ``theta`` keeps the value the loop produced. A declaration
+``pwr_hist[0]`` is the newest completed window. ``tracking`` in the
+gain-one increment is the value at the start of the symbol, and
+``seed_applied`` is set when the symbol applies the search's seed (4.7.5).
+The sum replaces the integrator value that the phase loop of 4.6 produced
+for this symbol (in gain-one form, the value at the start of the symbol),
+and ``theta`` keeps the value the loop produced. A declaration
 wins over a lock on the same symbol. ``qt`` of the symbol that ends a window
 uses ``eps_mean`` as it was at the start of the symbol, so the new value first
 applies to the next window.
@@ -857,13 +925,14 @@ initialization (6), set in ``TRK`` and clear in the other modes, whether or
 not ``auto_reacq`` is set. A declared ``AUTO`` or ``AUTO_GAIN1`` channel that
 is not reacquired therefore goes back to the acquisition form of its loop (the
 acquisition gains in ``AUTO``, the gain-one loop in ``AUTO_GAIN1``). The next
-lock is then a gear shift again, and in ``AUTO_GAIN1`` it seeds the
-integrator from the mean ``eps`` of a gain-one window, which carries the
-frequency offset. Were ``tracking`` left set, the seed would come from a
-window of the PI loop, whose mean ``eps`` is about zero because its integrator
-has taken up the offset, and the frequency estimate would be lost at the next
-lock. The integrator is not changed at the
-declaration. A ``TRK`` channel keeps ``tracking`` set through a declaration
+lock is then a gear shift again, and in ``AUTO_GAIN1`` the gain-one windows
+before it correct the integrator by their mean ``eps``, which carries the
+part of the frequency offset that the integrator misses. The integrator is
+not changed at the declaration, so it keeps the estimate of the lost lock,
+and an estimate spoiled by whatever caused the declaration (the PI loop's
+integrator walks on a burst of noise) is corrected by the first gain-one
+windows on the returning signal. Were ``tracking`` left set, the PI loop
+would go on from the spoiled estimate. A ``TRK`` channel keeps ``tracking`` set through a declaration
 and runs its tracking gains before and after the next lock.
 
 A gain-one loop lags by the per-symbol offset, so the decision error carries a

@@ -206,9 +206,11 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        on the grid as in ``top_mode_change`` (fails, see the README)
    * - ``top_acq_lag72``
      - ACQ, echo-free 32-QAM at 60 to 100 kHz (the gain-one loop's operating
-       range at 5 Msym/s) and 30 to 40 dB; a 72-degree
-       taps state forced once the channel has shown lock for 512 symbols
-       must be declared within 2,000 symbols (fails, see the README)
+       range at 5 Msym/s) and 30 to 40 dB; a 72-degree taps state forced
+       once the channel has shown lock for 512 symbols and its last
+       256-symbol window sits on the grid without a slip must be declared or
+       back on the grid within 2,000 symbols as in ``top_false_lock``, and
+       no later window shown locked may be off the grid
    * - ``top_false_conv``
      - 32-QAM in ACQ and AUTO_GAIN1 with ``LOCK_VAR`` at zero, so that no
        window qualifies for lock while ``LOCK_PWR`` still bounds the trial
@@ -355,7 +357,10 @@ Every symbol of their top-level runs is checked against the model.
    * - ``make edge``
      - eight channels at 8 Msym/s, at +-215 and +-230 kHz around the capture
        bound of pi/18 times the rate, with and without the documents' echoes,
-       in ``AUTO``, ``AUTO_GAIN1`` and ``ACQ``: the outcome of each run
+       in ``AUTO``, ``AUTO_GAIN1`` and ``ACQ``: the lock bit at the end of
+       each run must be the outcome that the algorithm specification,
+       section 4.8, states for its mode (locked in ``AUTO`` and
+       ``AUTO_GAIN1``, not locked in ``ACQ``)
    * - ``make qam``
      - the other-constellation sets ``qam_set`` and ``qam_set_hi``, where every channel must lock
        within 6,500 symbols (16- to 64-QAM) or 13,000 symbols (128- and

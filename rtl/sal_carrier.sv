@@ -685,6 +685,7 @@ module sal_carrier
   // the window's eps sum times four.
   localparam int unsigned EPS_SUM_W = $bits(slot.state.eps_sum);
   localparam int unsigned LOCK_SEED_SHIFT = 2;
+  localparam int unsigned WINDOW_COUNT_W = 6;
   localparam int unsigned DETECTOR_SHIFT = PHASE_W - ANGLE_W;
 
   // The checks read only some fields of the starting state
@@ -705,6 +706,7 @@ module sal_carrier
   logic                      check_seed_taken;
   logic                      check_seed_applied;
   logic                      check_tracking_set;
+  logic                      check_window_add;
   logic        [  AGE_W-1:0] age_expected;
 
   always_ff @(posedge clk) begin
@@ -727,6 +729,9 @@ module sal_carrier
   assign check_seed_taken = retire_header.seed_symbol && check_seed_current_q;
   assign check_seed_applied = check_seed_taken && !check_start.locked;
   assign check_tracking_set = next_state.tracking && !check_start.tracking;
+  assign check_window_add = retire_header.loop_mode == LOOP_AUTO_GAIN1 && !check_start.tracking
+                          && (&check_start.win_count[WINDOW_COUNT_W-1:0]) && !declare
+                          && !check_seed_applied;
   assign age_expected = (&check_start.age) ? check_start.age : check_start.age + 1'b1;
 
   // Only EQ_HOLD holds the equalizer, searching or not
@@ -767,21 +772,18 @@ module sal_carrier
   gain_one_keeps_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] && !retire_header.pi_mode && !check_seed_applied
-                   && !check_tracking_set
+                   && !check_window_add
                    |-> next_state.integ == check_start.integ);
 
-  // A seed and a gain-one lock on one symbol add the window mean to the seed
-  gain_one_lock_adds_window_mean :
+  // A gain-one window end in AUTO_GAIN1, lock included, adds the window mean
+  gain_one_window_adds_mean :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && !retire_header.pi_mode && check_tracking_set
-                   |-> next_state.integ == (check_seed_applied ? search_seed_expected
-                                                               : check_start.integ)
-                                           + lock_seed_expected);
+                   stage_valid[RETIRE_STAGE] && check_window_add
+                   |-> next_state.integ == check_start.integ + lock_seed_expected);
 
   seed_replaces_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] && check_seed_applied
-                   && !(!retire_header.pi_mode && check_tracking_set)
                    |-> next_state.integ == search_seed_expected);
 
   seed_marks_unlocked_channel :

@@ -432,7 +432,8 @@ module sal_lock_detector
 
   // A declaration wins over a lock on the same symbol
   assign clear_runs = declare || lock_now;
-  assign seed_integ = !declare && lock_now && seed_allowed_2_q;
+  assign seed_integ = !declare && window_short_2_q && seed_allowed_2_q && !state_2_q.tracking
+                    && !seed_applied_2_q;
   assign start_tracking = !declare && lock_now && (auto_mode_2_q || seed_allowed_2_q);
   assign lock_run_final = clear_runs ? '0 : lock_run;
   assign bad_run_final = clear_runs ? '0 : bad_run;
@@ -447,9 +448,11 @@ module sal_lock_detector
   // ==========================================================================
   // Next state
   // ==========================================================================
-  // The search's seed replaces the loop's integrator of an unlocked channel
-  // before a gain-one lock adds the window mean. A locked channel takes only
-  // the bin, and a missing or stale entry changes nothing.
+  // The search's seed replaces the loop's integrator of an unlocked channel.
+  // On any other window end of the gain-one form in AUTO_GAIN1, lock
+  // included, the window mean is added to the increment, so the loop's lag
+  // is taken up from one window to the next. A locked channel takes only the
+  // bin, and a missing or stale entry changes nothing.
   history_t               history;
   logic     [PHASE_W-1:0] search_seed;
   logic     [PHASE_W-1:0] window_seed;

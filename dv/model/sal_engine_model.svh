@@ -527,8 +527,8 @@ class sal_engine_model;
     st.theta = PHASE_W'(theta);
     st.integ = PHASE_W'(integ);
 
-    // Search capture and seed ahead of the lock detector, so that a lock on
-    // the seed symbol adds its window mean to the seed
+    // Search capture and seed ahead of the lock detector, which then leaves
+    // the seed in place of its window mean
     if (searching && age >= first && age <= last) begin
       capture(result, result.z, age - first, glb.search_ring);
     end
@@ -626,6 +626,7 @@ class sal_engine_model;
     bit armed;
     bit declare;
     bit lock_now;
+    bit window_add;
 
     locked = st.locked;
     eps_sum = sext(64'(st.eps_sum), 22);
@@ -650,6 +651,10 @@ class sal_engine_model;
     horizon = clamp(zext(64'(glb.plateau_horizon), 3), 0, longint'(PWR_HIST_DEPTH));
     seed = 0;
     armed = 1'b0;
+
+    // AUTO_GAIN1 in gain-one form takes every window mean into its increment
+    window_add = cfg.loop_mode == LOOP_AUTO_GAIN1 && !st.tracking && wrap_u(window, 6) == 63 &&
+        !result.seed_applied;
 
     // Statistics
     power = error_power(e_i, e_q, code);
@@ -754,9 +759,11 @@ class sal_engine_model;
       end
       if (cfg.loop_mode == LOOP_AUTO_GAIN1) begin
         st.tracking = 1'b1;
-        st.integ = PHASE_W'(wrap_u(zext(64'(st.integ), PHASE_W) + seed, PHASE_W));
-        result.seeded = 1'b1;
       end
+    end
+    if (window_add && !declare) begin
+      st.integ = PHASE_W'(wrap_u(zext(64'(st.integ), PHASE_W) + seed, PHASE_W));
+      result.seeded = 1'b1;
     end
     result.armed = armed;
     result.lock_now = lock_now && !declare;

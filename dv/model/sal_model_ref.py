@@ -538,8 +538,8 @@ class Engine:
             increment = st["integ"] if cfg["loop_mode"] == LOOP_AUTO_GAIN1 else 0
             new["theta"] = to_unsigned(theta + detector + increment, 24)
 
-        # Search capture and seed, then the lock detector, which adds its
-        # window mean to a seed applied on the same symbol
+        # Search capture and seed, then the lock detector, which leaves a
+        # seed applied on the same symbol in place of its window mean
         out["capture_done"] = out["search_bin"] = out["seed_applied"] = 0
         if searching and first <= st["age"] <= last:
             self._capture(new, out, z, code, st["age"] - first, glb["search_ring"])
@@ -601,6 +601,9 @@ class Engine:
         seed = 0
         window = new["win_count"]
         horizon = min(glb["plateau_horizon"], HIST_DEPTH)
+        # AUTO_GAIN1 in gain-one form takes every window mean into its increment
+        window_add = (cfg["loop_mode"] == LOOP_AUTO_GAIN1 and not new["tracking"]
+                      and window % 64 == 63 and not out["seed_applied"])
 
         if window % 64 == 63:
             mean = new["eps_sum"] >> 6
@@ -664,9 +667,9 @@ class Engine:
             new["lock_run"] = new["bad_run"] = new["acq_windows"] = 0
             if cfg["loop_mode"] in (LOOP_AUTO, LOOP_AUTO_GAIN1):
                 new["tracking"] = 1
-            if cfg["loop_mode"] == LOOP_AUTO_GAIN1:
-                new["integ"] = to_unsigned(new["integ"] + seed, 24)
-                out["seeded"] = 1
+        if window_add and not declare:
+            new["integ"] = to_unsigned(new["integ"] + seed, 24)
+            out["seeded"] = 1
         out["armed"] = armed
         out["lock_now"] = int(lock_now and not declare)
         out["declare"] = declare

@@ -1482,6 +1482,26 @@ function automatic loop_mode_e acq_edge_mode();
   return LOOP_AUTO;
 endfunction
 
+// Search bin of a channel's offset, a fraction of the bin spacing of the
+// fourth power (rate / (4 N D))
+function automatic real acq_true_bin(input int unsigned channel);
+  return acq_header(channel, "cfo_hz").atoreal() / stim[channel].symbol_rate_hz
+      * real'(4 * SEARCH_N * SEARCH_D);
+endfunction
+
+// Seeds applied to a channel, as "symbol:bin" pairs
+function automatic string acq_seed_list(input int unsigned channel);
+  string text;
+  text = "";
+  foreach (board.trace[channel][k]) begin
+    if (board.trace[channel][k].state.seeded && (k == 0 || !board.trace[channel][k-1].state.seeded))
+        begin
+      text = {text, $sformatf(" %0d:%0d", k, board.trace[channel][k].state.seed_bin)};
+    end
+  end
+  return text.len() == 0 ? " none" : text;
+endfunction
+
 // Every symbol is checked against the model; lock is reported, not required
 task automatic test_acq_outcome();
   acq_start();
@@ -1496,6 +1516,41 @@ task automatic test_acq_outcome();
         stim[c].cfg0[18:16], loop_mode_e'(stim[c].cfg0[21:20]), acq_beats[c],
         acq_first_lock[c] < 0 ? "none" : $sformatf("%0d", acq_first_lock[c]), acq_rises[c].size(),
         acq_falls[c].size(), acq_lock_shown[c], acq_declares(c));
+  end
+endtask
+
+// Outcome of a capture-edge channel at the end of its stream, as stated in
+// the algorithm specification: locked in AUTO and AUTO_GAIN1, whose
+// integrators take up the offset, and not locked in ACQ, whose standing
+// rotation is the whole offset
+function automatic string acq_edge_expected(input int unsigned channel);
+  return acq_start_mode[channel] == LOOP_ACQ ? "unlocked" : "locked";
+endfunction
+
+task automatic test_edge();
+  string seeds;
+  string expected;
+  string outcome;
+
+  acq_start();
+  acq_finish();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    seeds    = acq_seed_list(c);
+    expected = acq_edge_expected(c);
+    outcome  = acq_lock_shown[c] ? "locked" : "unlocked";
+    $display(
+        "OUTCOME ch%02d cfo_hz %s echoes %0d mode %s first_lock %s locks %0d declarations %0d true_bin %0.1f seeds%s expected %s outcome %s",
+        c, acq_header(c, "cfo_hz"), acq_header(c, "multipath") != "[]",
+        acq_start_mode[c].name(), acq_first_lock[c] < 0 ? "none" : $sformatf(
+        "%0d", acq_first_lock[c]), acq_rises[c].size(), acq_declares(c), acq_true_bin(c), seeds,
+        expected, outcome);
+    if (expected != outcome) begin
+      acq_fail($sformatf("channel %0d (%s, %s Hz): %s at the end, %s expected", c,
+                         acq_start_mode[c].name(), acq_header(c, "cfo_hz"), outcome, expected));
+    end
   end
 endtask
 
@@ -1561,7 +1616,8 @@ task automatic acq_test(output bit handled);
     "mode_change": test_mode_change();
     "paper": test_paper();
     "ser": test_ser();
-    "edge", "qam": test_acq_outcome();
+    "edge": test_edge();
+    "qam": test_acq_outcome();
     "qam_set": test_qam_set();
     "false_hiqam": test_false_hiqam();
     default: lock_test(handled);

@@ -313,13 +313,33 @@ endfunction
 // ==========================================================================
 // Taps state after lock in ACQ
 // ==========================================================================
+// The state is forced only on a true lock, once the last 256-symbol window
+// sits on the grid without a slip, because the lock shown by ACQ at these
+// offsets can slip a quarter turn every few hundred symbols. The gain-one
+// loop takes a static turn out within a symbol, so the state must be
+// declared or back on the grid within DECLARE_LIMIT symbols, as after a PI
+// lock.
+function automatic bit lock_on_grid(input int unsigned channel);
+  real degrees;
+  real strength;
+  longint unsigned last;
+  last = 64'(board.trace[channel].size());
+  if (last < 256 || last % 64 != 0) begin
+    return 1'b0;
+  end
+  acq_window_rotation(channel, last - 1, degrees, strength);
+  return strength >= SLIP_STRENGTH && acq_magnitude(acq_off_grid(degrees)) <= ROTATION_TOLERANCE;
+endfunction
+
 task automatic test_acq_lag72();
   bit done[NUM_CHANNELS];
   bit pending;
   longint unsigned index;
+  longint unsigned checked[NUM_CHANNELS];
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     done[c] = acq_role[c] != ROLE_ROTATE_LOCKED;
+    checked[c] = 0;
     if (!done[c]) begin
       acq_load_tx(c);
     end
@@ -334,12 +354,15 @@ task automatic test_acq_lag72();
       end
       pending = 1'b1;
       if (!source.remaining(c)) begin
-        acq_fail($sformatf("channel %0d never held lock for %0d symbols", c, LOCK_SETTLE));
+        acq_fail($sformatf("channel %0d never held a true lock for %0d symbols", c, LOCK_SETTLE));
         done[c] = 1'b1;
-      end else if (acq_settled(c)) begin
-        acq_deposit_rotation(c, index);
-        acq_onset[c] = longint'(index);
-        done[c] = 1'b1;
+      end else if (acq_settled(c) && 64'(board.trace[c].size()) != checked[c]) begin
+        checked[c] = 64'(board.trace[c].size());
+        if (lock_on_grid(c)) begin
+          acq_deposit_rotation(c, index);
+          acq_onset[c] = longint'(index);
+          done[c] = 1'b1;
+        end
       end
     end
   end while (pending);
@@ -353,7 +376,7 @@ task automatic test_acq_lag72();
     lock_print_window(c, 64'(acq_onset[c]) + 511, "after_force");
     $display("OUTCOME ch%02d cfo_hz %s first_lock %0d forced %0d declarations at%s", c, acq_header(
              c, "cfo_hz"), acq_first_lock[c], acq_onset[c], acq_declare_list(c));
-    acq_check_declared(c);
+    acq_check_rotation(c);
   end
 endtask
 
