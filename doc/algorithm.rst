@@ -729,7 +729,7 @@ The documents bound the capture of the rotational detector at pi/18 per
 symbol, 222.2 kHz at 8 Msym/s. That bound holds for a noiseless eye. The
 gain-one loop stands off the grid by the whole offset, and it copies the
 phase noise of each symbol into the derotation of the next, so ``ACQ`` works
-well inside the bound only. ``AUTO`` and ``AUTO_GAIN1`` remove the standing
+only well inside the bound. ``AUTO`` and ``AUTO_GAIN1`` remove the standing
 rotation, by the PI integrator and by the window increment of 5.1, and their
 range is that of the search, plus and minus ``1 / (8 D)`` of a cycle per
 symbol (250 kHz at 8 Msym/s), and beyond it that of the loop's own pull-in.
@@ -777,7 +777,10 @@ at 100 kHz slipped by a quarter turn nine times in 4,700 symbols. Before the
 window increment ``AUTO_GAIN1`` depended on the search and held lock at the
 end on five of the eight channels of this case on the model, because the
 first peak of the search missed the offset by more than one bin on five of
-them. With it the model holds lock on all eight.
+them. With it the model holds lock on all eight. On the acquisition set and
+its two extra seed sets, all run in ``AUTO_GAIN1``, the model locked 47 of
+the 48 runs within 6,500 symbols with the window increment and 33 without
+it, and held lock at the end on 42 against 22.
 
 5 Lock Detector
 ===============

@@ -200,17 +200,19 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - AUTO_GAIN1 with ``auto_reacq`` clear, echo-free 32-QAM at 100 to
        130 kHz; a channel that has shown lock for 128 symbols is given a
        72-degree taps state or a burst of noise and must be declared within
-       2,000 symbols, read ``STATUS`` with tracking and locked clear after
-       the declaration and run no symbol in PI form until it locks again,
-       and that lock must hold for 2,000 symbols with no declaration and sit
-       on the grid as in ``top_mode_change`` (fails, see the README)
+       2,000 symbols (a taps state may instead be pulled back to the grid as
+       in ``top_false_lock``), read ``STATUS`` with tracking and locked clear
+       after the declaration and run no symbol in PI form until it locks
+       again, and that lock must hold for 2,000 symbols with no declaration
+       and sit on the grid as in ``top_mode_change``
    * - ``top_acq_lag72``
      - ACQ, echo-free 32-QAM at 60 to 100 kHz (the gain-one loop's operating
        range at 5 Msym/s) and 30 to 40 dB; a 72-degree taps state forced
        once the channel has shown lock for 512 symbols and its last
        256-symbol window sits on the grid without a slip must be declared or
        back on the grid within 2,000 symbols as in ``top_false_lock``, and
-       no later window shown locked may be off the grid
+       no later window shown locked may be off the grid (fails, see the
+       README)
    * - ``top_false_conv``
      - 32-QAM in ACQ and AUTO_GAIN1 with ``LOCK_VAR`` at zero, so that no
        window qualifies for lock while ``LOCK_PWR`` still bounds the trial

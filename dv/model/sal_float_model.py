@@ -759,9 +759,16 @@ def run_channel(t2, cfg, force=None):
                                    "applied": not st.locked})
                 if not st.locked:
                     integ = seed_angle(found[0])
+            # AUTO_GAIN1 in gain-one form takes every window mean into its
+            # increment, except on the symbol that applies the seed
+            window_add = (cfg.loop_mode == LOOP_AUTO_GAIN1 and not pi_form
+                          and st.win_count % 64 == 63
+                          and not (searching and st.age == seed_age and not st.locked))
             trial_q = trial_powers(zd, cfg, 0.0 if pi_form else st.eps_mean)
             declare, lock_now = lock_detector(st, eps, e, sat, pend_flags, pwr_stat, cfg,
                                               report, trial_q)
+            if window_add and not declare:
+                integ = math.remainder(integ + st.seed, TWO_PI)
         if declare:
             declares.append(k)
             if cfg.auto_reacq:
@@ -770,8 +777,6 @@ def run_channel(t2, cfg, force=None):
             locks.append(k)
             if cfg.loop_mode in (LOOP_AUTO, LOOP_AUTO_GAIN1):
                 st.tracking = True
-            if cfg.loop_mode == LOOP_AUTO_GAIN1:
-                integ = math.remainder(integ + st.seed, TWO_PI)
 
         hard[k] = (n_i, n_q)
         soft[k] = zd

@@ -1496,7 +1496,7 @@ function automatic string acq_seed_list(input int unsigned channel);
   foreach (board.trace[channel][k]) begin
     if (board.trace[channel][k].state.seeded && (k == 0 || !board.trace[channel][k-1].state.seeded))
         begin
-      text = {text, $sformatf(" %0d:%0d", k, board.trace[channel][k].state.seed_bin)};
+      text = {text, $sformatf(" %0d:%0d", k, int'($signed(board.trace[channel][k].state.seed_bin)))};
     end
   end
   return text.len() == 0 ? " none" : text;

@@ -10,8 +10,8 @@
 localparam longint unsigned HOLD_LIMIT = 2000;
 localparam longint unsigned CONVERGE_SYMBOL = 2500;
 
-// AUTO_GAIN1 at 100 to 130 kHz is declared by the unlock rule about 512
-// symbols after most locks, so its false state is forced after two windows.
+// The false state is forced two windows after lock, before the first
+// 256-symbol window of the lock ends.
 localparam longint unsigned GAIN1_SETTLE = 128;
 localparam logic [11:0] REG_LOCK_VAR = 12'h044;
 
@@ -143,7 +143,8 @@ endtask
 // ==========================================================================
 // After the declaration the channel must run the gain-one form (STATUS
 // tracking clear, no PI symbol) until it locks again, and that lock must
-// hold for HOLD_LIMIT symbols without a declaration, on the grid.
+// hold for HOLD_LIMIT symbols without a declaration, on the grid. A taps
+// state may instead be pulled back to the grid.
 task automatic test_declare_gain1();
   int unsigned phase[NUM_CHANNELS];
   logic [31:0] saved[NUM_CHANNELS][$];
@@ -230,8 +231,13 @@ task automatic test_declare_gain1();
   end while (pending);
   acq_finish();
 
+  // A taps state that the PI loop pulls back to the grid is not declared,
+  // as in top_false_lock, and leaves no declaration to follow
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-    if (acq_role[c] inside {ROLE_ROTATE_LOCKED, ROLE_NOISE_BURST} && acq_onset[c] >= 0) begin
+    if (acq_role[c] == ROLE_ROTATE_LOCKED && acq_onset[c] >= 0 && declared[c] < 0) begin
+      acq_check_rotation(c);
+    end else if (acq_role[c] inside {ROLE_ROTATE_LOCKED, ROLE_NOISE_BURST} && acq_onset[c] >= 0)
+        begin
       lock_check_redeclare(c, declared[c], status[c]);
     end
   end

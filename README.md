@@ -191,11 +191,20 @@ design with the frequency search unless the row says otherwise.
 - `top_false_hiqam` fails: the 256-QAM channels never hold lock, so their
   false states are never formed, and the 64-QAM channels turned 72 degrees
   after lock are not declared within 2,000 symbols.
-- The gain-one modes (ACQ, AUTO_GAIN1) remain weak. In `top_acq_lag72`
-  (60 to 100 kHz) a 72-degree state after lock is declared 4,608 symbols
-  after onset on one channel and not at all on three. In `top_declare_gain1`
-  a channel never holds lock and a relock after a noise burst is declared
-  again and sits 26.6 degrees off the grid.
+- ACQ is the documents' loop and slips. At 60 to 100 kHz and 30 to 40 dB
+  (`top_acq_lag72`) its lock slips by a quarter turn every few hundred
+  symbols while the eps-variance rule keeps it locked: the channels at
+  +-100 kHz never hold a slip-free window, and the other four, whose
+  72-degree state is turned back to the grid at once, later show lock off
+  the grid. At 8 Msym/s (`make edge`) it holds no lock at +-215 kHz, inside
+  pi/18, at 15 dB.
+- AUTO_GAIN1 now takes every gain-one window mean into its increment and
+  holds lock at the end on seven of the eight `make edge` channels (three
+  before); the one at 230 kHz with echoes is declared twice and ends
+  unlocked. In `top_declare_gain1` a channel that locked before its search
+  ended is given a noise burst during the capture, is declared, and then
+  takes the search's seed from that capture: it relocks 64 symbols later
+  with its integrator 6 degrees per symbol off and is declared again.
 - `top_mode_change` fails: channels at +-130 kHz (4 to 11) do not hold lock
   for 512 symbols before the stream ends, four of them never reaching a
   commit, each with two declarations, and channel 2 locks 11.2 degrees off the
