@@ -1485,18 +1485,20 @@ endfunction
 // Search bin of a channel's offset, a fraction of the bin spacing of the
 // fourth power (rate / (4 N D))
 function automatic real acq_true_bin(input int unsigned channel);
-  return acq_header(channel, "cfo_hz").atoreal() / stim[channel].symbol_rate_hz
-      * real'(4 * SEARCH_N * SEARCH_D);
+  return acq_header(channel, "cfo_hz").atoreal() / stim[channel].symbol_rate_hz *
+      real'(4 * SEARCH_N * SEARCH_D);
 endfunction
 
 // Seeds applied to a channel, as "symbol:bin" pairs
 function automatic string acq_seed_list(input int unsigned channel);
   string text;
+  int bin;
   text = "";
   foreach (board.trace[channel][k]) begin
     if (board.trace[channel][k].state.seeded && (k == 0 || !board.trace[channel][k-1].state.seeded))
         begin
-      text = {text, $sformatf(" %0d:%0d", k, int'($signed(board.trace[channel][k].state.seed_bin)))};
+      bin  = int'($signed(board.trace[channel][k].state.seed_bin));
+      text = {text, $sformatf(" %0d:%0d", k, bin)};
     end
   end
   return text.len() == 0 ? " none" : text;
@@ -1528,6 +1530,7 @@ function automatic string acq_edge_expected(input int unsigned channel);
 endfunction
 
 task automatic test_edge();
+  string cfo;
   string seeds;
   string expected;
   string outcome;
@@ -1543,13 +1546,19 @@ task automatic test_edge();
     outcome  = acq_lock_shown[c] ? "locked" : "unlocked";
     $display(
         "OUTCOME ch%02d cfo_hz %s echoes %0d mode %s first_lock %s locks %0d declarations %0d true_bin %0.1f seeds%s expected %s outcome %s",
-        c, acq_header(c, "cfo_hz"), acq_header(c, "multipath") != "[]",
-        acq_start_mode[c].name(), acq_first_lock[c] < 0 ? "none" : $sformatf(
-        "%0d", acq_first_lock[c]), acq_rises[c].size(), acq_declares(c), acq_true_bin(c), seeds,
-        expected, outcome);
+        c, acq_header(c, "cfo_hz"), acq_header(c, "multipath") != "[]", acq_start_mode[c].name(),
+        acq_first_lock[c] < 0 ? "none" : $sformatf("%0d", acq_first_lock[c]), acq_rises[c].size(),
+        acq_declares(c), acq_true_bin(c), seeds, expected, outcome);
     if (expected != outcome) begin
-      acq_fail($sformatf("channel %0d (%s, %s Hz): %s at the end, %s expected", c,
-                         acq_start_mode[c].name(), acq_header(c, "cfo_hz"), outcome, expected));
+      cfo = acq_header(c, "cfo_hz");
+      acq_fail($sformatf(
+               "channel %0d (%s, %s Hz): %s at the end, %s expected",
+               c,
+               acq_start_mode[c].name(),
+               cfo,
+               outcome,
+               expected
+               ));
     end
   end
 endtask
