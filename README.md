@@ -187,7 +187,9 @@ design with the frequency search unless the row says otherwise.
   channel queue a second request before its first is served, which breaks
   the queue depth and the bound on `L`.
 - `top_false_acq` fails: with the taps turned by 72 degrees at symbol 1,000,
-  channels 0, 1 and 3 are declared once and do not lock within 6,500 symbols.
+  channel 0 (AUTO) is declared once and does not lock within 6,500 symbols,
+  and channel 3 (AUTO_GAIN1) locks at symbol 3,583 but shows lock up to 39.5
+  degrees off the grid until its declarations at 4,095 and 5,375.
 - `top_false_hiqam` fails: the 256-QAM channels never hold lock, so their
   false states are never formed, and the 64-QAM channels turned 72 degrees
   after lock are not declared within 2,000 symbols.
