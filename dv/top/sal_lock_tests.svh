@@ -10,8 +10,8 @@
 localparam longint unsigned HOLD_LIMIT = 2000;
 localparam longint unsigned CONVERGE_SYMBOL = 2500;
 
-// AUTO_GAIN1 at 100 to 130 kHz is declared by the unlock rule about 512
-// symbols after most locks, so its false state is forced after two windows.
+// The false state is forced two windows after lock, before the first
+// 256-symbol window of the lock ends.
 localparam longint unsigned GAIN1_SETTLE = 128;
 localparam logic [11:0] REG_LOCK_VAR = 12'h044;
 
@@ -143,7 +143,8 @@ endtask
 // ==========================================================================
 // After the declaration the channel must run the gain-one form (STATUS
 // tracking clear, no PI symbol) until it locks again, and that lock must
-// hold for HOLD_LIMIT symbols without a declaration, on the grid.
+// hold for HOLD_LIMIT symbols without a declaration, on the grid. A taps
+// state may instead be pulled back to the grid.
 task automatic test_declare_gain1();
   int unsigned phase[NUM_CHANNELS];
   logic [31:0] saved[NUM_CHANNELS][$];
@@ -230,8 +231,13 @@ task automatic test_declare_gain1();
   end while (pending);
   acq_finish();
 
+  // A taps state that the PI loop pulls back to the grid is not declared,
+  // as in top_false_lock, and leaves no declaration to follow
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-    if (acq_role[c] inside {ROLE_ROTATE_LOCKED, ROLE_NOISE_BURST} && acq_onset[c] >= 0) begin
+    if (acq_role[c] == ROLE_ROTATE_LOCKED && acq_onset[c] >= 0 && declared[c] < 0) begin
+      acq_check_rotation(c);
+    end else if (acq_role[c] inside {ROLE_ROTATE_LOCKED, ROLE_NOISE_BURST} && acq_onset[c] >= 0)
+        begin
       lock_check_redeclare(c, declared[c], status[c]);
     end
   end
@@ -313,13 +319,33 @@ endfunction
 // ==========================================================================
 // Taps state after lock in ACQ
 // ==========================================================================
+// The state is forced only on a true lock, once the last 256-symbol window
+// sits on the grid without a slip, because the lock shown by ACQ at these
+// offsets can slip a quarter turn every few hundred symbols. The gain-one
+// loop takes a static turn out within a symbol, so the state must be
+// declared or back on the grid within DECLARE_LIMIT symbols, as after a PI
+// lock.
+function automatic bit lock_on_grid(input int unsigned channel);
+  real degrees;
+  real strength;
+  longint unsigned last;
+  last = 64'(board.trace[channel].size());
+  if (last < 256 || last % 64 != 0) begin
+    return 1'b0;
+  end
+  acq_window_rotation(channel, last - 1, degrees, strength);
+  return strength >= SLIP_STRENGTH && acq_magnitude(acq_off_grid(degrees)) <= ROTATION_TOLERANCE;
+endfunction
+
 task automatic test_acq_lag72();
   bit done[NUM_CHANNELS];
   bit pending;
   longint unsigned index;
+  longint unsigned checked[NUM_CHANNELS];
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     done[c] = acq_role[c] != ROLE_ROTATE_LOCKED;
+    checked[c] = 0;
     if (!done[c]) begin
       acq_load_tx(c);
     end
@@ -334,12 +360,15 @@ task automatic test_acq_lag72();
       end
       pending = 1'b1;
       if (!source.remaining(c)) begin
-        acq_fail($sformatf("channel %0d never held lock for %0d symbols", c, LOCK_SETTLE));
+        acq_fail($sformatf("channel %0d never held a true lock for %0d symbols", c, LOCK_SETTLE));
         done[c] = 1'b1;
-      end else if (acq_settled(c)) begin
-        acq_deposit_rotation(c, index);
-        acq_onset[c] = longint'(index);
-        done[c] = 1'b1;
+      end else if (acq_settled(c) && 64'(board.trace[c].size()) != checked[c]) begin
+        checked[c] = 64'(board.trace[c].size());
+        if (lock_on_grid(c)) begin
+          acq_deposit_rotation(c, index);
+          acq_onset[c] = longint'(index);
+          done[c] = 1'b1;
+        end
       end
     end
   end while (pending);
@@ -353,7 +382,7 @@ task automatic test_acq_lag72();
     lock_print_window(c, 64'(acq_onset[c]) + 511, "after_force");
     $display("OUTCOME ch%02d cfo_hz %s first_lock %0d forced %0d declarations at%s", c, acq_header(
              c, "cfo_hz"), acq_first_lock[c], acq_onset[c], acq_declare_list(c));
-    acq_check_declared(c);
+    acq_check_rotation(c);
   end
 endtask
 
