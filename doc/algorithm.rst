@@ -903,6 +903,12 @@ the one ``H`` windows earlier, so that the slow and noisy early convergence of
 the equalizer still shows as improvement. The acquisition timeout is only a
 backstop.
 
+At the reset values (hold 256, arm 12,288, horizon 4) the rule is first armed
+at window 53 and declares no earlier than symbol 14,079. That is after the
+13,000-symbol lock target of 128- and 256-QAM and before the timeout at
+16,384 symbols. The equalizer of a dense constellation can still be
+converging that late, and a restart would only start it again.
+
 5.2 Declaration
 ---------------
 
@@ -938,8 +944,8 @@ the symbol that follows it. Other channels are not affected.
      - 4
      - 4
    * - ``PLATEAU_ARM``, symbols after the hold
-     - 12
-     - 4095
+     - 16
+     - 12288
    * - ``PLATEAU_HORIZON``, in 256-symbol windows
      - 3
      - 4

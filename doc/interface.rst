@@ -344,8 +344,8 @@ value, cleared by any write).
    * - 0x064
      - ``PLATEAU``
      - RW, static
-     - 0x00040FFF
-     - 11:0 ``PLATEAU_ARM``, 18:16 ``PLATEAU_HORIZON``
+     - 0x00043000
+     - 15:0 ``PLATEAU_ARM``, 18:16 ``PLATEAU_HORIZON``
    * - 0x068
      - ``SEARCH``
      - RW, static

@@ -75,9 +75,10 @@ module sal_carrier
 
   localparam int unsigned ACQ_W = $bits(slot.state.acq_windows);
   localparam int unsigned HORIZON_W = $bits(cfg.glb.plateau_horizon);
-  localparam int unsigned ARM_W = $bits(cfg.glb.eq_hold) + 1;
+  localparam int unsigned ARM_W = $bits(cfg.glb.plateau_arm) + 1;
   localparam int unsigned WINDOW_SHIFT = 8;
-  localparam int unsigned ARM_COMPARE_W = ACQ_W + WINDOW_SHIFT;
+  localparam int unsigned GAP_SYMBOLS_W = ACQ_W + WINDOW_SHIFT;
+  localparam int unsigned ARM_COMPARE_W = (GAP_SYMBOLS_W > ARM_W) ? GAP_SYMBOLS_W : ARM_W;
   localparam logic [HORIZON_W-1:0] HORIZON_MAX = HORIZON_W'(PWR_HIST_DEPTH);
 
   localparam int unsigned ENTRY_INDEX_W = $clog2(CAPTURE_PER_WORD);
@@ -189,7 +190,8 @@ module sal_carrier
   assign window_gap = (ACQ_W + 1)'(slot.state.acq_windows) - (ACQ_W + 1)'(horizon);
   assign arm_symbols = ARM_W'(cfg.glb.eq_hold) + ARM_W'(cfg.glb.plateau_arm);
   assign slot_plateau_armed = (horizon != '0) && !window_gap[ACQ_W]
-      && ({window_gap[ACQ_W-1:0], WINDOW_SHIFT'(0)} >= ARM_COMPARE_W'(arm_symbols));
+      && (ARM_COMPARE_W'({window_gap[ACQ_W-1:0], WINDOW_SHIFT'(0)})
+          >= ARM_COMPARE_W'(arm_symbols));
 
   // Frequency search: the symbol searches up to the seed symbol and captures
   // from SEARCH_START for SEARCH_SYMBOLS symbols, while the loop, the

@@ -130,7 +130,7 @@ module sal_control_regs
       agc_fast_len: AID_COUNT_W'(256),
       agc_fast_shift: 5'd10,
       eq_hold: AID_COUNT_W'(256),
-      plateau_arm: AID_COUNT_W'(4095),
+      plateau_arm: PLATEAU_ARM_W'(12288),
       plateau_horizon: 3'd4,
       search_en: 1'b1,
       search_ring: 1'b0,
@@ -364,7 +364,7 @@ module sal_control_regs
         global_q.eq_hold <= write_data[AID_COUNT_W-1:0];
       end
       if (global_write[GLOBAL_PLATEAU]) begin
-        global_q.plateau_arm     <= write_data[PLATEAU_ARM+:AID_COUNT_W];
+        global_q.plateau_arm     <= write_data[PLATEAU_ARM+:PLATEAU_ARM_W];
         global_q.plateau_horizon <= write_data[PLATEAU_HORIZON+:$bits(global_q.plateau_horizon)];
       end
       if (global_write[GLOBAL_SEARCH]) begin
@@ -469,7 +469,7 @@ module sal_control_regs
     global_words[GLOBAL_AGC_FAST][FAST_SHIFT+:$bits(global_q.agc_fast_shift)] =
         global_q.agc_fast_shift;
     global_words[GLOBAL_EQ_HOLD][AID_COUNT_W-1:0] = global_q.eq_hold;
-    global_words[GLOBAL_PLATEAU][PLATEAU_ARM+:AID_COUNT_W] = global_q.plateau_arm;
+    global_words[GLOBAL_PLATEAU][PLATEAU_ARM+:PLATEAU_ARM_W] = global_q.plateau_arm;
     global_words[GLOBAL_PLATEAU][PLATEAU_HORIZON+:$bits(global_q.plateau_horizon)] =
         global_q.plateau_horizon;
     global_words[GLOBAL_SEARCH][SEARCH_EN] = global_q.search_en;

@@ -63,6 +63,7 @@ package sal_pkg;
   localparam int unsigned AGE_W = 12;
   localparam int unsigned EPS_MEAN_W = 12;
   localparam int unsigned AID_COUNT_W = 12;
+  localparam int unsigned PLATEAU_ARM_W = 16;
 
   // Frequency search
   localparam int unsigned SEARCH_N = 256;
@@ -300,7 +301,7 @@ package sal_pkg;
     logic [AID_COUNT_W-1:0]    agc_fast_len;
     logic [4:0]                agc_fast_shift;
     logic [AID_COUNT_W-1:0]    eq_hold;
-    logic [AID_COUNT_W-1:0]    plateau_arm;
+    logic [PLATEAU_ARM_W-1:0]  plateau_arm;
     logic [2:0]                plateau_horizon;
     logic                      search_en;
     logic                      search_ring;

@@ -708,7 +708,7 @@ class sal_engine_model;
       end else begin
         // Plateau rule, armed by the window's index since initialization
         armed = horizon > 0 && acq_windows >= horizon && (acq_windows - horizon) * 256 >=
-            zext(64'(glb.eq_hold), AID_COUNT_W) + zext(64'(glb.plateau_arm), AID_COUNT_W);
+            zext(64'(glb.eq_hold), AID_COUNT_W) + zext(64'(glb.plateau_arm), PLATEAU_ARM_W);
         baseline = horizon > 0 ? history[2'(horizon-1)] : 0;
         bad = armed && pwr256 >= baseline - (baseline >>> zext(64'(glb.plateau_shift), 4));
         acq_windows = clamp(acq_windows + 1, 0, 255);

@@ -108,7 +108,7 @@ class Config:
     agc_fast_len:    int   = 256
     agc_fast_shift:  int   = 10
     eq_hold:         int   = 256
-    plateau_arm:     int   = 4095
+    plateau_arm:     int   = 12288
     plateau_horizon: int   = 4
     search_en:       int   = 1
     search_ring:     int   = 0

@@ -748,7 +748,7 @@ def random_thresholds(rng):
     else:
         glb.update(eq_hold=rng.choice((0, 0, 256, rng.randrange(0, 400), rng.randrange(0, 4096))),
                    plateau_arm=rng.choice((0, 256, rng.randrange(0, 512),
-                                           rng.randrange(0, 4096))),
+                                           rng.randrange(0, 4096), rng.randrange(0, 1 << 16))),
                    plateau_horizon=rng.choice((1, 2, 2, 3, 4, rng.randrange(0, 8))))
 
     # Searches short enough that several complete in a run
@@ -1024,7 +1024,7 @@ RESET_CONFIG = dict(qam=1, mu_acq=15, mu_trk=16, leak=0, ref_tap=7, loop_mode=LO
                     loop_kp=4, loop_ki=10, acq_kp=1, acq_ki=7, auto_reacq=1)
 RESET_THRESHOLDS = dict(lock_var=10240, unlock_var=49152, lock_pwr=81920, unlock_pwr=524288,
                         plateau_shift=4, sat_limit=64, acq_timeout=64, eq_hold=256,
-                        plateau_arm=4095, plateau_horizon=4, search_en=1, search_ring=0,
+                        plateau_arm=12288, plateau_horizon=4, search_en=1, search_ring=0,
                         search_start=256)
 
 

@@ -451,7 +451,7 @@ module tb_sal_model;
           glb.sat_limit = 16'(values[5]);
           glb.acq_timeout = 8'(values[6]);
           glb.eq_hold = AID_COUNT_W'(values[7]);
-          glb.plateau_arm = AID_COUNT_W'(values[8]);
+          glb.plateau_arm = PLATEAU_ARM_W'(values[8]);
           glb.plateau_horizon = 3'(values[9]);
           glb.search_en = values[10] != 0;
           glb.search_ring = values[11] != 0;

@@ -213,7 +213,7 @@ module tb_sal_engine;
         value.sat_limit = '1;
         value.acq_timeout = 8'($urandom_range(255, 8));
         value.eq_hold = AID_COUNT_W'($urandom_range(300));
-        value.plateau_arm = AID_COUNT_W'($urandom_range(1023));
+        value.plateau_arm = PLATEAU_ARM_W'($urandom_range(1023));
         value.plateau_horizon = 3'($urandom());
       end
       1, 2: begin
@@ -225,7 +225,7 @@ module tb_sal_engine;
         value.sat_limit = 16'($urandom_range(199));
         value.acq_timeout = 8'($urandom_range(3));
         value.eq_hold = chance(50) ? '0 : AID_COUNT_W'($urandom_range(40));
-        value.plateau_arm = chance(50) ? '0 : AID_COUNT_W'($urandom_range(600));
+        value.plateau_arm = chance(50) ? '0 : PLATEAU_ARM_W'($urandom_range(600));
         value.plateau_horizon = 3'($urandom_range(7, 1));
       end
       8: begin
@@ -285,7 +285,7 @@ module tb_sal_engine;
         value.sat_limit = 16'($urandom());
         value.acq_timeout = 8'($urandom());
         value.eq_hold = AID_COUNT_W'($urandom());
-        value.plateau_arm = AID_COUNT_W'($urandom());
+        value.plateau_arm = PLATEAU_ARM_W'($urandom());
         value.plateau_horizon = 3'($urandom());
       end
     endcase
