@@ -171,8 +171,8 @@ the README.
        floating-point model no setting both declares a state forced at symbol
        1,000 within 2,000 symbols and leaves every run of the acquisition set
        alone: the power stays flat for 3,000 to 6,000 symbols before the
-       equalizer converges. The reset values (arm 4,095, horizon 4) restart no
-       run that locks, and the first declaration can come at symbol 5,887.
+       equalizer converges. The reset values (arm 12,288, horizon 4) restart no
+       run that locks, and the first declaration can come at symbol 14,079.
        A rotated-grid statistic now declares a constellation that has
        converged off the grid, in every mode, locked or not: two trial
        slicers at +18 and -18 degrees, and two windows in a row whose better
@@ -355,8 +355,11 @@ the README.
        costs a frozen search.
      - medium
      - ``ACQ_TIMEOUT`` resets to 64 windows, counted from the seed, so the
-       backstop is 16,384 symbols after it.
-     - ``make qam`` with declarations counted. The timeout restarts no
-       run, but the plateau rule restarts every 64-, 128- and 256-QAM run,
-       which do not acquire (a known issue of the README).
+       backstop is 16,384 symbols after it. ``PLATEAU_ARM`` is widened to 16
+       bits and resets to 12,288, so the plateau rule cannot declare before
+       symbol 14,079, after the 13,000-symbol lock target.
+     - ``make qam`` with declarations counted. Neither rule restarts a run
+       before its lock target. The 128- and 256-QAM runs that have not
+       locked are declared by the plateau rule after it, because these
+       constellations do not acquire (a known issue of the README).
 

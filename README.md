@@ -139,14 +139,14 @@ design with the frequency search unless the row says otherwise.
 | Tap saturation declared, locked and unlocked | within 2,000 symbols | passes; 192 and 255 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
 | 72-degree taps state at symbol 1,000 of acquisition | never locked off the grid, locked on the grid within 6,500 symbols | three of six lock within 6,500 symbols; channels 0, 1 and 3 are declared once and do not lock in time | `make test` (`top_false_acq`, known failure) |
 | Committed change of loop mode or constellation on a locked channel, every mode path at 0 and +-130 kHz | exactly one reacquire, no declaration before relock | the +-130 kHz channels do not hold lock for 512 symbols before the stream ends, and one channel locks 11.2 degrees off the grid after its commit | `make test` (`top_mode_change`, known failure) |
-| Noise on 128- and 256-QAM channels (and 32-QAM) in ACQ and AUTO_GAIN1 | every lock on noise declared within 2,000 symbols | no lock on any of ten channels in about 6,500 symbols, six declarations | `make test` (`top_noise_hiqam`) |
+| Noise on 128- and 256-QAM channels (and 32-QAM) in ACQ and AUTO_GAIN1 | every lock on noise declared within 2,000 symbols | no lock on any of ten channels in about 6,500 symbols, no declaration | `make test` (`top_noise_hiqam`) |
 | Declaration in AUTO_GAIN1 with `auto_reacq` clear, 100 to 130 kHz | back in gain-one form, relock held 2,000 symbols on the grid | relocks are declared again or lock off the grid; two of four channels never hold lock | `make test` (`top_declare_gain1`, known failure) |
 | 72-degree taps state after lock in ACQ, 60 to 100 kHz | declared within 2,000 symbols | one of four declared, 4,608 symbols after onset | `make test` (`top_acq_lag72`, known failure) |
 | 72-degree taps state at symbol 2,500 of a converged channel kept from locking (`LOCK_VAR` zero) | declared or back on the grid within 2,000 symbols | passes; back on the grid on six of six, within 1,339 symbols on the design before the frequency search, not read again | `make test` (`top_false_conv`) |
 | Paper mode: phase accumulator equal to the running sum of detector outputs | every symbol | 20,000 of 20,000 | `make test` (`top_paper`) |
 | Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | 37,437 of 37,437; 515 boundary components, 21 of them differ; RTL flags and state equal to the model's on 20,000 of 20,000 symbols (`top_paper`) | `make paper` |
 | Capture edge at 8 Msym/s, +-215 and +-230 kHz (either side of pi/18 times the rate, 222.2 kHz), with and without echoes, eight channels per mode | outcome stated per side | AUTO locks eight of eight on both sides (2,559 to 7,551 symbols); AUTO_GAIN1 holds lock at the end on four of eight (+-215 and +230 kHz with echoes, -215 kHz without); ACQ holds lock on none; every symbol equal to the model | `make edge` |
-| Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight; 256-QAM none of eight; 45 plateau declarations before lock; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
+| Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight (6,143 symbols); 256-QAM none of eight; no declaration within the budget, fifteen plateau declarations after it (14,079 to 15,103 symbols) on unlocked runs; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 6,847 symbols (one declaration), at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo at 6,079 and 7,039; 256-QAM at 0 kHz without echo does not lock, on the design before the frequency search, not repeated (`make qam` stops at the first failing set) | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | eight of eight; 128-QAM at 831 to 4,799 symbols, 256-QAM at 6,527 and 1,791, on the design before the frequency search, not repeated (`make qam` stops at the first failing set) | `make qam` (`acq_qam_set`) |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (586 of 590), 98.3% of branches (647 of 658), fourteen of fourteen points | `make coverage` |
@@ -170,16 +170,32 @@ design with the frequency search unless the row says otherwise.
   acquisition and seeds only a channel still unlocked at its seed symbol,
   with the plain fourth power. Its capture of 1,024 symbols is still too
   short on this channel: even on ideal on-time samples only 27 of the 48
-  peaks fall within one bin of the true offset. The four misses are declared
-  by the plateau rule and do not relock within 8,000 symbols.
-- 64-, 128- and 256-QAM do not acquire at the reset configuration: in RTL
-  (`make qam`) 16-QAM locks eight of eight, 64-QAM none, 128-QAM one and
-  256-QAM none of eight, with 45 plateau declarations before lock, and the
-  floating-point model gives the same picture (none of the 24). The search finds the offset of six of the eight
-  64-QAM and 256-QAM runs within one bin, but the equalizer does not open the
-  eye on these channels. The plateau rule therefore restarts these runs,
-  against design review finding 35, and its reset values (`PLATEAU_ARM` at
-  most 4,095, horizon at most 4) cannot hold it off past 13,000 symbols.
+  peaks fall within one bin of the true offset. The four misses do not lock
+  within 8,000 symbols. Since `PLATEAU_ARM` resets to 12,288 the plateau
+  rule no longer restarts them on the floating-point model (`make acquire`
+  not rerun).
+- 64-, 128- and 256-QAM do not acquire at the reset configuration. In RTL
+  (`make qam`) 16-QAM locks eight of eight, 64-QAM none, 128-QAM one
+  (6,143 symbols) and 256-QAM none of eight, and the floating-point model
+  gives the same picture. The search finds the offset of most of these runs
+  within one bin, but the equalizer does not open the eye. On the
+  floating-point model the acquisition loop (`acq_kp` 1, `acq_ki` 7) turns
+  the constellation with every wrong decision faster than the equalizer
+  converges. A narrow loop (`acq_kp` 4 to 7) lets the equalizer converge,
+  but it does not pull in the error of up to half a bin (0.6 kHz) that the
+  search leaves, so the constellation keeps turning. The 15-dB 64-QAM runs
+  also settle at a decision-error power of about 84,000 per window even with
+  the carrier phase given, just above `LOCK_PWR`. No reset value tried meets
+  the target. `EQ_HOLD` 2,000 with `acq_kp` 4 and `acq_ki` 13 locks two of
+  eight 64-QAM and three of sixteen 128- and 256-QAM runs in time, but only
+  26 of the 48 acquisition runs. The channel settings of `acq_qam_set` lock
+  five of eight 128-QAM runs within 13,000 symbols and no 256-QAM run.
+- The plateau rule restarts no run of `qam_set` or `qam_set_hi` before its
+  lock target (design review finding 35). `PLATEAU_ARM` is 16 bits wide and
+  resets to 12,288, so the first plateau declaration can come at symbol
+  14,079. In `make qam` no 16- or 64-QAM run is declared, and the fifteen
+  128- and 256-QAM runs still unlocked are declared by the plateau rule
+  between symbols 14,079 and 15,103, after their budget.
 - The ring weights of the fourth power (`SEARCH_RING`) help only where the
   eye is open before the equalizer converges, and reset to off.
 - The capture length is fixed at 1,024 symbols and the register field is an
