@@ -147,8 +147,8 @@ design with the frequency search unless the row says otherwise.
 | Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | 37,437 of 37,437; 515 boundary components, 21 of them differ; RTL flags and state equal to the model's on 20,000 of 20,000 symbols (`top_paper`) | `make paper` |
 | Capture edge at 8 Msym/s, +-215 and +-230 kHz (either side of pi/18 times the rate, 222.2 kHz), with and without echoes, eight channels per mode | outcome stated per side | AUTO locks eight of eight on both sides (2,559 to 7,551 symbols); AUTO_GAIN1 holds lock at the end on four of eight (+-215 and +230 kHz with echoes, -215 kHz without); ACQ holds lock on none; every symbol equal to the model | `make edge` |
 | Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight (6,143 symbols); 256-QAM none of eight; no declaration within the budget, fifteen plateau declarations after it (14,079 to 15,103 symbols) on unlocked runs; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
-| 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 6,847 symbols (one declaration), at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo at 6,079 and 7,039; 256-QAM at 0 kHz without echo does not lock, on the design before the frequency search, not repeated (`make qam` stops at the first failing set) | `make qam` (`acq_qam_mild`) |
-| 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | eight of eight; 128-QAM at 831 to 4,799 symbols, 256-QAM at 6,527 and 1,791, on the design before the frequency search, not repeated (`make qam` stops at the first failing set) | `make qam` (`acq_qam_set`) |
+| 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 3,647 symbols, at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo and 256-QAM at 0 kHz without echo do not lock (the floating-point model locks the 128-QAM runs at 4,415 and 1,535); no declaration; every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_mild`) |
+| 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | five of eight; 128-QAM at 0 and +20 kHz, with and without echoes, at 831 to 2,623 symbols, the two -20 kHz runs do not lock; 256-QAM one of two (1,791); every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_set`) |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (586 of 590), 98.3% of branches (647 of 658), fourteen of fourteen points | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 38 of 38 run, two waived as equivalent; one more row is kept as a comment because it does not build | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +893.3 ps, no failing endpoint (APB address to read data) | `make synth` |
