@@ -190,11 +190,12 @@ function automatic void acq_configure();
       end
     end
     "mode_change": acq_mode_plan();
+    // 256-QAM stays in AUTO, because its gain-one lock is not a working one
     "false_hiqam": begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         if (stim[c] != null) begin
           acq_role[c] = c % 3 == 2 ? ROLE_SAT_LOCKED : ROLE_ROTATE_LOCKED;
-          acq_start_mode[c] = c % 3 == 1 ? LOOP_AUTO_GAIN1 : LOOP_AUTO;
+          acq_start_mode[c] = c % 3 == 1 && stim[c].constellation < 256 ? LOOP_AUTO_GAIN1 : LOOP_AUTO;
         end
       end
     end
@@ -863,9 +864,11 @@ function automatic void acq_check_declared(input int unsigned channel);
   end
 endfunction
 
-// 64- and 256-QAM: a 72-degree taps state and tap saturation on a locked
-// channel must be declared within DECLARE_LIMIT symbols. The streams stop
-// once every event has been resolved.
+// 64- and 256-QAM: a 72-degree taps state on a locked channel must be
+// declared or back on the grid within DECLARE_LIMIT symbols and never show
+// lock off the grid, as in false_lock, and tap saturation must be declared
+// within DECLARE_LIMIT symbols. The streams stop once every event has been
+// resolved.
 task automatic test_false_hiqam();
   bit done[NUM_CHANNELS];
   bit pending;
@@ -935,10 +938,14 @@ task automatic test_false_hiqam();
                stim[c].constellation, acq_start_mode[c].name(), acq_role[c].name(),
                acq_first_lock[c], acq_onset[c], acq_declare_list(c));
       acq_print_history(c);
-      if (acq_role[c] == ROLE_ROTATE_LOCKED && acq_onset[c] >= 0) begin
-        acq_print_windows(c, 64'(acq_onset[c]));
+      if (acq_onset[c] < 0) begin
+        continue;
       end
-      acq_check_declared(c);
+      if (acq_role[c] == ROLE_ROTATE_LOCKED) begin
+        acq_check_rotation(c);
+      end else begin
+        acq_check_declared(c);
+      end
     end
   end
 endtask
@@ -1085,23 +1092,6 @@ function automatic string acq_declare_list(input int unsigned channel);
     end
   end
   return text.len() == 0 ? " none" : text;
-endfunction
-
-// Rotation of every 256-symbol window from the onset to the limit, for the log
-function automatic void acq_print_windows(input int unsigned channel, input longint unsigned onset);
-  real degrees;
-  real strength;
-  foreach (board.trace[channel][k]) begin
-    if (64'(k) < onset + 255 || 64'(k) > onset + DECLARE_LIMIT + 255
-        || !board.trace[channel][k].window_end) begin
-      continue;
-    end
-    acq_window_rotation(channel, 64'(k), degrees, strength);
-    $display(
-        "WINDOW ch%02d end %0d rotation %0.1f off_grid %0.1f strength %0.2f power %0d lock %0d",
-        channel, k, degrees, acq_off_grid(degrees), strength, board.trace[channel][k].window_pwr,
-        board.trace[channel][k].symbol.lock);
-  end
 endfunction
 
 // Initializations, searches, locks and declarations of a channel, for the log
