@@ -229,21 +229,37 @@ function automatic void acq_configure();
   end
 endfunction
 
-// Every ordered pair of loop modes along four paths, at 0 Hz on channels 0
-// to 3, +130 kHz on 4 to 7 and -130 kHz on 8 to 11, then a constellation,
-// rate, step size and gain commit on four more channels at 0 Hz
+// Every ordered pair of loop modes is committed at 0 Hz along four paths
+// (channels 0 to 3) and once more at each sign of offset. A committed change
+// reacquires, and ACQ and TRK acquire only inside the gain-one loop's
+// operating range, so the pairs of those modes run at 20 kHz (4, 7, 9 and 10,
+// where TRK locks) and 80 to 90 kHz (5 and 11), and the AUTO and AUTO_GAIN1
+// pairs at 130 kHz (6 and 8). A constellation, rate, step size and gain
+// commit follow on four more channels at 0 Hz.
 function automatic void acq_mode_plan();
-  loop_mode_e paths[4][4] = '{
-      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO_GAIN1},
-      '{LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO},
-      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_TRK},
-      '{LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_TRK, LOOP_ACQ}
+  localparam int unsigned PATH_CHANNELS = 12;
+  localparam int unsigned PATH_LENGTH = 5;
+  loop_mode_e paths[PATH_CHANNELS][PATH_LENGTH] = '{
+      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO_GAIN1, LOOP_AUTO_GAIN1},
+      '{LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO, LOOP_AUTO},
+      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_TRK, LOOP_TRK},
+      '{LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_TRK, LOOP_ACQ, LOOP_ACQ},
+      '{LOOP_AUTO, LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_TRK, LOOP_ACQ},
+      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO},
+      '{LOOP_AUTO, LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_AUTO, LOOP_AUTO},
+      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO, LOOP_AUTO},
+      '{LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_AUTO_GAIN1, LOOP_AUTO_GAIN1, LOOP_AUTO_GAIN1},
+      '{LOOP_AUTO, LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_TRK, LOOP_ACQ},
+      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO, LOOP_AUTO},
+      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO}
   };
-  for (int unsigned c = 0; c < 12; c++) begin
+
+  // A path ends at its first repeated mode
+  for (int unsigned c = 0; c < PATH_CHANNELS; c++) begin
     acq_role[c] = ROLE_MODE_PATH;
-    acq_start_mode[c] = paths[c%4][0];
-    for (int unsigned k = 1; k < 4; k++) begin
-      acq_path[c].push_back(paths[c%4][k]);
+    acq_start_mode[c] = paths[c][0];
+    for (int unsigned k = 1; k < PATH_LENGTH && paths[c][k] != paths[c][k-1]; k++) begin
+      acq_path[c].push_back(paths[c][k]);
     end
   end
   acq_role[12] = ROLE_QAM_COMMIT;
