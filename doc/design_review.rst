@@ -196,10 +196,13 @@ the README.
      - A committed change of loop mode or constellation reacquires the channel
        at its pick with the delay line kept. Rate, step size and gain changes
        apply with no reacquire.
-     - ``top_mode_change`` (every mode path at 0 and +-130 kHz; fails, the
-       +-130 kHz channels do not hold lock, see the README). An ACQ relock whose 256-symbol window reads 21 degrees
-       off the grid holds a quarter-turn slip, and every 64-symbol part of it
-       sits on the grid, so the test judges each part.
+     - ``top_mode_change`` (every pair of modes at 0 Hz and at each sign of
+       offset, the pairs with ACQ or TRK inside the range where those modes
+       acquire and the AUTO and AUTO_GAIN1 pairs at +-130 kHz; fails, ACQ
+       relocks slip or do not correlate with the input, see the README). An
+       ACQ relock whose 256-symbol window reads 21 degrees off the grid holds
+       a quarter-turn slip, and every 64-symbol part of it sits on the grid,
+       so the test judges each part.
    * - 21
      - Ingress read a sample word in the cycle its other half was written,
        relying on the register-file macro to return the old row, which a real

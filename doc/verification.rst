@@ -187,15 +187,21 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        because the loop's standing lag reaches the 9-degree tolerance (fails,
        see the README)
    * - ``top_mode_change``
-     - every pair of loop modes committed on a locked channel, at 0 Hz and at
-       plus and minus 130 kHz, gives exactly
-       one reacquire and no declaration before the channel locks again, a
-       constellation change reacquires, and a commit of rate, step sizes or
-       gains alone applies with no reacquire; a relock may be declared, and
-       in the 256 symbols up to 511 symbols after the channel's last lock
-       before the next commit, every 64-symbol part that correlates with the
-       input at 0.9 or more must sit within 9 degrees of the grid (a weaker
-       part holds a quarter-turn slip) (fails, see the README)
+     - every ordered pair of loop modes committed on a locked channel, at
+       0 Hz along four paths and once more at each sign of offset, gives
+       exactly one reacquire and no declaration before the channel locks
+       again. A committed change reacquires, so a pair that starts or ends
+       in ACQ or TRK runs where its modes acquire on the models: at plus and
+       minus 20 kHz for the pairs with TRK, which does not lock at 80 kHz,
+       and at +80 and -90 kHz for the other pairs with ACQ. The AUTO and
+       AUTO_GAIN1 pairs run at plus and minus 130 kHz. A constellation
+       change reacquires, and a commit of rate, step sizes or gains alone
+       applies with no reacquire. A relock may be declared, and in the 256
+       symbols up to 511 symbols after the channel's last lock before the
+       next commit, every 64-symbol part that correlates with the input at
+       0.9 or more must sit within 9 degrees of the grid (a weaker part
+       holds a quarter-turn slip). Every channel has at least 512 symbols of
+       stream after its last commit (fails, see the README)
    * - ``top_noise_hiqam``
      - noise alone for 6,500 symbols on channels set to 128- and 256-QAM,
        and to 32-QAM as a control, in ACQ and AUTO_GAIN1; every lock shown
@@ -222,8 +228,12 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        and no channel may lock or be declared before it
    * - ``top_false_hiqam``
      - 64-QAM at 0 and +-20 kHz and 256-QAM at 0 Hz, echo-free at 30 dB: a
-       72-degree taps state after lock in AUTO and AUTO_GAIN1, and tap
-       saturation, each declared within 2,000 symbols. 256-QAM runs at 0 Hz,
+       72-degree taps state after lock must be declared or back on the grid
+       within 2,000 symbols and never show lock off the grid, as in
+       ``top_false_lock``, and tap saturation after lock must be declared
+       within 2,000 symbols. 64-QAM runs the state in AUTO and AUTO_GAIN1,
+       256-QAM in AUTO only, because 256-QAM does not hold a gain-one lock
+       (the algorithm specification, section 5.3). 256-QAM runs at 0 Hz,
        because at +-20 kHz neither model acquires it within 12,000 symbols,
        and the floating-point model does not with the search off either
        (fails, see the README)
