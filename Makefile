@@ -423,7 +423,7 @@ $(BUILD_DIR)/top_false_hiqam/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/
 
 TESTS += top_mode_change
 top_mode_change_ARGS := +test=mode_change +seed=14 +stim=$(BUILD_DIR)/stim/mode_change \
-  +out=$(BUILD_DIR)/top_mode_change +max_cycles=3200000
+  +out=$(BUILD_DIR)/top_mode_change +max_cycles=2500000
 $(BUILD_DIR)/top_mode_change/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mode_change/done FORCE
 	$(call top_traffic,top_mode_change,mode_change)
 
