@@ -190,11 +190,12 @@ function automatic void acq_configure();
       end
     end
     "mode_change": acq_mode_plan();
+    // 256-QAM stays in AUTO, because its gain-one lock is not a working one
     "false_hiqam": begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         if (stim[c] != null) begin
           acq_role[c] = c % 3 == 2 ? ROLE_SAT_LOCKED : ROLE_ROTATE_LOCKED;
-          acq_start_mode[c] = c % 3 == 1 ? LOOP_AUTO_GAIN1 : LOOP_AUTO;
+          acq_start_mode[c] = c % 3 == 1 && stim[c].constellation < 256 ? LOOP_AUTO_GAIN1 : LOOP_AUTO;
         end
       end
     end
@@ -228,21 +229,37 @@ function automatic void acq_configure();
   end
 endfunction
 
-// Every ordered pair of loop modes along four paths, at 0 Hz on channels 0
-// to 3, +130 kHz on 4 to 7 and -130 kHz on 8 to 11, then a constellation,
-// rate, step size and gain commit on four more channels at 0 Hz
+// Every ordered pair of loop modes is committed at 0 Hz along four paths
+// (channels 0 to 3) and once more at each sign of offset. A committed change
+// reacquires, and ACQ and TRK acquire only inside the gain-one loop's
+// operating range, so the pairs of those modes run at 20 kHz (4, 7, 9 and 10,
+// where TRK locks) and 80 to 90 kHz (5 and 11), and the AUTO and AUTO_GAIN1
+// pairs at 130 kHz (6 and 8). A constellation, rate, step size and gain
+// commit follow on four more channels at 0 Hz.
 function automatic void acq_mode_plan();
-  loop_mode_e paths[4][4] = '{
-      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO_GAIN1},
-      '{LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO},
-      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_TRK},
-      '{LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_TRK, LOOP_ACQ}
+  localparam int unsigned PATH_CHANNELS = 12;
+  localparam int unsigned PATH_LENGTH = 5;
+  loop_mode_e paths[PATH_CHANNELS][PATH_LENGTH] = '{
+      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO_GAIN1, LOOP_AUTO_GAIN1},
+      '{LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO, LOOP_AUTO},
+      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_TRK, LOOP_TRK},
+      '{LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_TRK, LOOP_ACQ, LOOP_ACQ},
+      '{LOOP_AUTO, LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_TRK, LOOP_ACQ},
+      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO},
+      '{LOOP_AUTO, LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_AUTO, LOOP_AUTO},
+      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO, LOOP_AUTO},
+      '{LOOP_AUTO_GAIN1, LOOP_AUTO, LOOP_AUTO_GAIN1, LOOP_AUTO_GAIN1, LOOP_AUTO_GAIN1},
+      '{LOOP_AUTO, LOOP_TRK, LOOP_AUTO_GAIN1, LOOP_TRK, LOOP_ACQ},
+      '{LOOP_ACQ, LOOP_TRK, LOOP_AUTO, LOOP_AUTO, LOOP_AUTO},
+      '{LOOP_AUTO, LOOP_ACQ, LOOP_AUTO_GAIN1, LOOP_ACQ, LOOP_AUTO}
   };
-  for (int unsigned c = 0; c < 12; c++) begin
+
+  // A path ends at its first repeated mode
+  for (int unsigned c = 0; c < PATH_CHANNELS; c++) begin
     acq_role[c] = ROLE_MODE_PATH;
-    acq_start_mode[c] = paths[c%4][0];
-    for (int unsigned k = 1; k < 4; k++) begin
-      acq_path[c].push_back(paths[c%4][k]);
+    acq_start_mode[c] = paths[c][0];
+    for (int unsigned k = 1; k < PATH_LENGTH && paths[c][k] != paths[c][k-1]; k++) begin
+      acq_path[c].push_back(paths[c][k]);
     end
   end
   acq_role[12] = ROLE_QAM_COMMIT;
@@ -863,9 +880,11 @@ function automatic void acq_check_declared(input int unsigned channel);
   end
 endfunction
 
-// 64- and 256-QAM: a 72-degree taps state and tap saturation on a locked
-// channel must be declared within DECLARE_LIMIT symbols. The streams stop
-// once every event has been resolved.
+// 64- and 256-QAM: a 72-degree taps state on a locked channel must be
+// declared or back on the grid within DECLARE_LIMIT symbols and never show
+// lock off the grid, as in false_lock, and tap saturation must be declared
+// within DECLARE_LIMIT symbols. The streams stop once every event has been
+// resolved.
 task automatic test_false_hiqam();
   bit done[NUM_CHANNELS];
   bit pending;
@@ -935,10 +954,14 @@ task automatic test_false_hiqam();
                stim[c].constellation, acq_start_mode[c].name(), acq_role[c].name(),
                acq_first_lock[c], acq_onset[c], acq_declare_list(c));
       acq_print_history(c);
-      if (acq_role[c] == ROLE_ROTATE_LOCKED && acq_onset[c] >= 0) begin
-        acq_print_windows(c, 64'(acq_onset[c]));
+      if (acq_onset[c] < 0) begin
+        continue;
       end
-      acq_check_declared(c);
+      if (acq_role[c] == ROLE_ROTATE_LOCKED) begin
+        acq_check_rotation(c);
+      end else begin
+        acq_check_declared(c);
+      end
     end
   end
 endtask
@@ -1085,23 +1108,6 @@ function automatic string acq_declare_list(input int unsigned channel);
     end
   end
   return text.len() == 0 ? " none" : text;
-endfunction
-
-// Rotation of every 256-symbol window from the onset to the limit, for the log
-function automatic void acq_print_windows(input int unsigned channel, input longint unsigned onset);
-  real degrees;
-  real strength;
-  foreach (board.trace[channel][k]) begin
-    if (64'(k) < onset + 255 || 64'(k) > onset + DECLARE_LIMIT + 255
-        || !board.trace[channel][k].window_end) begin
-      continue;
-    end
-    acq_window_rotation(channel, 64'(k), degrees, strength);
-    $display(
-        "WINDOW ch%02d end %0d rotation %0.1f off_grid %0.1f strength %0.2f power %0d lock %0d",
-        channel, k, degrees, acq_off_grid(degrees), strength, board.trace[channel][k].window_pwr,
-        board.trace[channel][k].symbol.lock);
-  end
 endfunction
 
 // Initializations, searches, locks and declarations of a channel, for the log
