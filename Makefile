@@ -492,7 +492,7 @@ $(BUILD_DIR)/top_search_stale/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)
 # Seed and lock on one symbol. The Python model first confirms on the
 # stimulus that every channel locks on its seed symbol at this start age, and
 # the top level then runs the case against the class model.
-SEED_LOCK_START := 192
+SEED_LOCK_START := 128
 
 TESTS += top_seed_lock
 top_seed_lock_ARGS := +test=seed_lock +seed=27 +stim=$(BUILD_DIR)/stim/seed_lock \
