@@ -255,14 +255,17 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        initialization without one. Each case's landing is printed against
        its window
    * - ``top_seed_lock``
-     - four echo-free 32-QAM channels in AUTO_GAIN1 at 105 to 112.5 kHz of
-       both signs, each of which first locks at symbol 1,919, with
-       ``SEARCH_START`` at 192 so that this is the seed symbol: the Python
+     - six echo-free 64- and 128-QAM channels in AUTO_GAIN1 at 89.5 to
+       114 kHz of both signs, each of which first locks at symbol 1,855, with
+       ``SEARCH_START`` at 128 so that this is the seed symbol: the Python
        model first confirms the lock on the seed symbol with the search on
-       and off, then every symbol matches the model, ``SEED`` read after the
-       seed symbol matches it, and the model's trace must show the seed and
-       the lock on that symbol with the integrator equal to the seed plus the
-       window's mean eps as a 24-bit angle
+       and off, the window mean added there with the search off and the seed
+       alone with it on. Then every symbol matches the model, ``SEED`` read
+       after the seed symbol matches it, and the model's trace must show
+       every earlier gain-one window adding four times its eps sum to the
+       integrator, and the seed applied and the lock taken on the seed
+       symbol with the integrator equal to the seed of the peak bin and no
+       window mean. Both signs of bin must occur
    * - ``top_paper``
      - ACQ mode for 20,000 symbols: every output symbol matches the model, and
        the model's phase accumulator equals the running sum of its detector

@@ -100,15 +100,56 @@ task automatic seedlock_read_seed(input int unsigned channel);
   end
 endtask
 
+// Gain-one rule before the seed symbol, recomputed from the symbols' eps.
+// Symbol 0 is skipped because it starts from the initialization.
+function automatic void seedlock_check_windows(input int unsigned channel,
+                                               input longint unsigned at);
+  longint window;
+  longint previous;
+  longint expected;
+  int unsigned added;
+
+  window = 0;
+  added  = 0;
+  for (longint unsigned k = 0; k < at; k++) begin
+    window += longint'(board.trace[channel][k].eps);
+    if (k == 0) begin
+      continue;
+    end
+    previous = longint'(board.trace[channel][k-1].state.integ);
+    expected = previous;
+    if (k % SEEDLOCK_WINDOW == SEEDLOCK_WINDOW - 1) begin
+      expected = seedlock_wrap(previous + window * 4);
+      window   = 0;
+      added++;
+    end
+    if (longint'(board.trace[channel][k].state.integ) != expected
+        || board.trace[channel][k].pi_loop) begin
+      acq_fail($sformatf(
+               "channel %0d symbol %0d: integrator 0x%06h pi_loop %0d, gain-one rule gives 0x%06h",
+               channel,
+               k,
+               board.trace[channel][k].state.integ,
+               board.trace[channel][k].pi_loop,
+               expected
+               ));
+      return;
+    end
+  end
+  $display("MEASURE ch%02d %0d window means added before the seed symbol, integrator 0x%06h",
+           channel, added, board.trace[channel][at-1].state.integ);
+endfunction
+
 // The model's trace must show the case: no lock, declaration or
 // initialization before the seed symbol, then a seed applied and a lock on
-// it, and an integrator equal to the seed plus the window's mean as a
-// 24-bit angle, recomputed here from the symbols' eps.
+// it, and an integrator equal to the seed of the bin alone. The lock window's
+// mean is summed here only to show that it was left out.
 function automatic void seedlock_check_trace(input int unsigned channel);
   longint unsigned at;
   longint window;
   longint seed_step;
-  longint expected;
+  longint summed;
+  longint seed_plus_mean;
   longint captured;
   longint bin;
   chan_state_t prior;
@@ -151,6 +192,7 @@ function automatic void seedlock_check_trace(input int unsigned channel);
       return;
     end
   end
+  seedlock_check_windows(channel, at);
 
   // Search result
   captured = -1;
@@ -160,7 +202,7 @@ function automatic void seedlock_check_trace(input int unsigned channel);
     end
   end
 
-  // Seed plus window mean
+  // Seed alone, against the window mean
   prior  = board.trace[channel][at-1].state;
   after  = board.trace[channel][at].state;
   window = 0;
@@ -169,28 +211,30 @@ function automatic void seedlock_check_trace(input int unsigned channel);
   end
   bin = longint'(after.seed_bin);
   seed_step = seedlock_wrap(bin * SEEDLOCK_BIN_STEP);
-  expected = seedlock_wrap(seed_step + window * 4);
+  summed = seedlock_wrap(longint'(prior.integ) + window * 4);
+  seed_plus_mean = seedlock_wrap(seed_step + window * 4);
 
   for (longint unsigned k = at - 1; k <= at + 2; k++) begin
     $display(
-        "TRACE ch%02d symbol %0d eps %0d theta 0x%06h to 0x%06h integ 0x%06h to 0x%06h pi_loop %0d searching %0d seed_applied %0d lock_now %0d seeded %0d locked %0d tracking %0d",
+        "TRACE ch%02d symbol %0d eps %0d theta 0x%06h to 0x%06h integ 0x%06h to 0x%06h pi_loop %0d searching %0d seed_applied %0d lock_now %0d mean_added %0d seeded %0d locked %0d tracking %0d",
         channel, k, board.trace[channel][k].eps, board.trace[channel][k].theta_before,
         board.trace[channel][k].theta_after, board.trace[channel][k].integ_before,
         board.trace[channel][k].state.integ, board.trace[channel][k].pi_loop,
         board.trace[channel][k].searching, board.trace[channel][k].seed_applied,
         board.trace[channel][k].lock_now, board.trace[channel][k].seeded,
-        board.trace[channel][k].state.locked, board.trace[channel][k].state.tracking);
+        board.trace[channel][k].state.seeded, board.trace[channel][k].state.locked,
+        board.trace[channel][k].state.tracking);
   end
 
-  occurred = !prior.locked && board.trace[channel][at].searching
+  occurred = !prior.locked && !prior.tracking && board.trace[channel][at].searching
       && board.trace[channel][at].seed_applied && board.trace[channel][at].lock_now
-      && board.trace[channel][at].seeded && !board.trace[channel][at].declare
-      && after.locked && after.tracking && after.seeded
-      && board.trace[channel][at].integ_before == '0 && board.trace[channel][at+1].pi_loop;
+      && !board.trace[channel][at].seeded && !board.trace[channel][at].declare
+      && after.locked && after.tracking && after.seeded && board.trace[channel][at+1].pi_loop;
   $display(
-      "OUTCOME ch%02d seed symbol %0d: locked before %0d, seed applied %0d, lock %0d, bin %0d (captured %0d), seed 0x%06h, window eps sum %0d, integrator 0x%06h, seed plus window mean 0x%06h",
+      "OUTCOME ch%02d seed symbol %0d: locked before %0d, seed applied %0d, lock %0d, mean added %0d, bin %0d (captured %0d), seed 0x%06h, window eps sum %0d, integrator 0x%06h, without the seed 0x%06h, seed plus window mean 0x%06h",
       channel, at, prior.locked, board.trace[channel][at].seed_applied,
-      board.trace[channel][at].lock_now, bin, captured, seed_step, window, after.integ, expected);
+      board.trace[channel][at].lock_now, board.trace[channel][at].seeded, bin, captured, seed_step,
+      window, after.integ, summed, seed_plus_mean);
   if (!occurred) begin
     acq_fail($sformatf("channel %0d: seed and lock did not fall on the seed symbol %0d", channel, at
              ));
@@ -198,16 +242,17 @@ function automatic void seedlock_check_trace(input int unsigned channel);
   if (captured != bin) begin
     acq_fail($sformatf("channel %0d: seed bin %0d, the capture found %0d", channel, bin, captured));
   end
-  if (longint'(after.integ) != expected) begin
+  if (longint'(after.integ) != seed_step) begin
     acq_fail($sformatf(
-             "channel %0d: integrator 0x%06h after the seed symbol, seed plus window mean 0x%06h",
+             "channel %0d: integrator 0x%06h after the seed symbol, the seed of bin %0d is 0x%06h",
              channel,
              after.integ,
-             expected
+             bin,
+             seed_step
              ));
   end
 
-  // PI form on the summed integrator up to the next declaration
+  // PI form on the seeded integrator up to the next declaration
   declared = acq_next_declare(channel, at + 1);
   span = longint'(64'(board.trace[channel].size()) - at - 1);
   if (declared >= 0) begin
@@ -217,11 +262,11 @@ function automatic void seedlock_check_trace(input int unsigned channel);
            declared >= 0 ? $sformatf("declared at symbol %0d by %s", declared, lock_rule(
                                      channel, 64'(declared))) : "not declared");
   if (span < longint'(SEEDLOCK_WINDOW)) begin
-    acq_fail($sformatf("channel %0d ran only %0d symbols on the summed integrator", channel, span));
+    acq_fail($sformatf("channel %0d ran only %0d symbols on the seeded integrator", channel, span));
   end
 
-  // With a zero term the sum would not tell the rule from seed or mean alone
-  if (bin == 0 || window == 0) begin
+  // With a zero term the seed would not be told from the seed plus the mean
+  if (bin == 0 || seedlock_wrap(window * 4) == 0) begin
     acq_fail(
         $sformatf(
         "channel %0d: seed bin %0d and window eps sum %0d, one of them zero", channel, bin, window
@@ -239,6 +284,9 @@ task automatic test_seed_lock();
   bit seen[NUM_CHANNELS];
   bit pending;
   longint unsigned start;
+  longint bin;
+  int negative;
+  int positive;
 
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
     seen[c] = stim[c] == null;
@@ -265,10 +313,26 @@ task automatic test_seed_lock();
 
   acq_finish();
   search_check_seed_registers();
+  negative = 0;
+  positive = 0;
   for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-    if (stim[c] != null) begin
-      seedlock_check_trace(c);
+    if (stim[c] == null) begin
+      continue;
     end
+    seedlock_check_trace(c);
+    if (64'(board.trace[c].size()) > seedlock_age) begin
+      bin = longint'(board.trace[c][seedlock_age].state.seed_bin);
+      negative += int'(bin < 0);
+      positive += int'(bin > 0);
+    end
+  end
+
+  // Offsets of both signs
+  $display("MEASURE seed symbol %0d: %0d negative and %0d positive bins", seedlock_age, negative,
+           positive);
+  if (negative == 0 || positive == 0) begin
+    acq_fail($sformatf("%0d negative and %0d positive bins, the case needs both", negative, positive
+             ));
   end
 endtask
 
