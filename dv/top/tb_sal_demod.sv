@@ -275,7 +275,7 @@ module tb_sal_demod;
         last_slot[c]  = cycle;
       end
       if (harness.dut.retire.valid && harness.dut.retire.channel == chan_t'(c)) begin
-        in_flight[c] = 1'b0;
+        in_flight[c]   = 1'b0;
         last_retire[c] = cycle;
         if (harness.dut.retire.declare === 1'b1) begin
           declare_count[c]++;
@@ -705,8 +705,12 @@ module tb_sal_demod;
            ));
     end
     if (applied < board.model[channel].symbols) begin
-      fail($sformatf("channel %0d REACQ at symbol %0d, model already at %0d", channel, applied,
-                     board.model[channel].symbols));
+      fail($sformatf(
+           "channel %0d REACQ at symbol %0d, model already at %0d",
+           channel,
+           applied,
+           board.model[channel].symbols
+           ));
     end
     board.model[channel].schedule_init(INIT_REACQ, applied);
     init_index[channel] = applied;
