@@ -245,6 +245,22 @@ $(BUILD_DIR)/top_mix16/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/m
 	fi
 	@echo "[test] top_mix16: $$(cat $@)"
 
+# Fifteen channels at 5.86 Msym/s and one at 8 Msym/s, the equal-rate
+# channels paced in phase, so their samples arrive in channel order
+TESTS += top_in_phase16
+top_in_phase16_ARGS := +test=mix16 +seed=2 +stim=$(BUILD_DIR)/stim/in_phase16 +stall=0 +pace_in_phase \
+  +out=$(BUILD_DIR)/top_in_phase16
+$(BUILD_DIR)/top_in_phase16/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/in_phase16/done FORCE
+	@mkdir -p $(@D)
+	@echo FAIL > $@
+	@echo "[test] top_in_phase16"
+	@if $(call top_run,$(top_in_phase16_ARGS),$(@D)/run.log); then \
+	  echo PASS > $@; \
+	else \
+	  tail -n 20 $(@D)/run.log; \
+	fi
+	@echo "[test] top_in_phase16: $$(cat $@)"
+
 # top_mix16 again on the register-file macro models, whose reads of a row
 # being written return corrupt data
 TESTS += top_mix16_asap7

@@ -106,6 +106,11 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - sixteen channels at mixed rates and all five constellations totalling
        96 Msym/s, with backpressure and credit throttling, every symbol
        checked, no overflow
+   * - ``top_in_phase16``
+     - fifteen channels at 5.86 Msym/s and one at 8 Msym/s (95.9 Msym/s)
+       without sink stalls, the equal-rate channels paced in phase so that
+       their samples arrive in channel order, every symbol checked, no
+       overflow
    * - ``top_solo``
      - every channel run alone gives the same output as in ``top_mix16``
    * - ``top_chan_reset``

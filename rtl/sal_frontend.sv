@@ -74,6 +74,10 @@ module sal_frontend
   logic    [NUM_FE_CHANNELS-1:0] sample_due;
   logic    [NUM_FE_CHANNELS-1:0] fifo_room;
   logic    [NUM_FE_CHANNELS-1:0] eligible;
+  logic    [NUM_FE_CHANNELS-1:0] done_last;
+  logic    [NUM_FE_CHANNELS-1:0] behind_held;
+  logic    [NUM_FE_CHANNELS-1:0] behind;
+  logic    [NUM_FE_CHANNELS-1:0] request;
   logic                          grant_valid;
   served_t                       grant_index;
   logic    [NUM_FE_CHANNELS-1:0] grant_onehot;
@@ -87,12 +91,28 @@ module sal_frontend
   assign eligible = served_active & ~served_reset & ~in_flight & fifo_room &
       (~sample_due | served_avail);
 
+  // A channel that can start again as soon as its pass ends has work queued
+  // behind the pass, so it goes ahead of channels that have just received a
+  // sample. Plain round robin serves channels whose samples arrive in channel
+  // order, one per cycle, ahead of a channel behind them, which then gets one
+  // pass per arrival round, too few at 8 Msym/s.
+  assign behind = eligible & (done_last | behind_held);
+  assign request = (|behind) ? behind : eligible;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      behind_held <= '0;
+    end else begin
+      behind_held <= behind & ~(grant_valid ? grant_onehot : '0);
+    end
+  end
+
   sal_rr_arbiter #(
       .N(NUM_FE_CHANNELS)
   ) u_picker (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req         (eligible),
+      .req         (request),
       .advance     (grant_valid),
       .grant_valid (grant_valid),
       .grant_index (grant_index),
@@ -170,8 +190,10 @@ module sal_frontend
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight <= '0;
+      done_last <= '0;
     end else begin
       in_flight <= (in_flight & ~done_onehot) | (grant_valid ? grant_onehot : '0);
+      done_last <= done_onehot;
     end
   end
 
@@ -213,6 +235,9 @@ module sal_frontend
 `ifndef SYNTHESIS
   pick_not_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !in_flight[grant_index]);
+
+  pick_was_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> eligible[grant_index]);
 
   // With the check below and no pick in flight, every pass of a channel ends
   // exactly FE_PASS_LATENCY_MAX cycles after its pick.

@@ -29,6 +29,7 @@ module sal_scheduler
   localparam int unsigned INCREMENT_W = RATE_W + 1;
   localparam int unsigned CREDIT_SUM_W = CREDIT_W + 1;
   localparam logic [T2_COUNT_W-1:0] T2_PER_SYMBOL = T2_COUNT_W'(2);
+  localparam logic [T2_COUNT_W-1:0] T2_FULL = T2_COUNT_W'(T2_FIFO_DEPTH);
 
   logic [SLOT_PHASE_W-1:0] phase;
   logic evaluate;
@@ -36,6 +37,12 @@ module sal_scheduler
   logic [NUM_CHANNELS-1:0][CREDIT_W-1:0] credit;
   logic [NUM_CHANNELS-1:0] eligible;
   logic [NUM_CHANNELS-1:0] retire_onehot;
+
+  logic [NUM_CHANNELS-1:0][NUM_CHANNELS-1:0] passed;
+  logic [NUM_CHANNELS-1:0] blocked;
+  logic [NUM_CHANNELS-1:0] open_request;
+  logic [NUM_CHANNELS-1:0] backlogged;
+  logic [NUM_CHANNELS-1:0] request;
 
   logic grant_valid;
   logic [CH_W-1:0] grant_index;
@@ -75,6 +82,41 @@ module sal_scheduler
   end
 
   // ==========================================================================
+  // Backlog priority
+  // ==========================================================================
+  // A full T/2 FIFO means the channel's samples are waiting on the engine, so
+  // such a channel goes ahead of the others. Plain round robin lets a fast
+  // channel fall behind when slower channels become eligible in step, because
+  // each of them then takes its turn between two picks of the fast one.
+  // Bit d of passed[c] is set once d has been charged while c stayed eligible,
+  // and d then waits behind c, so no channel is passed twice by another.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_passed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed[c] <= '0;
+      end else if (!eligible[c] || charge[c]) begin
+        passed[c] <= '0;
+      end else begin
+        passed[c] <= passed[c] | charge;
+      end
+    end
+
+    assign backlogged[c] = (t2_count[c] == T2_FULL);
+  end
+
+  always_comb begin
+    blocked = '0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (eligible[c]) begin
+        blocked = blocked | passed[c];
+      end
+    end
+  end
+
+  assign open_request = eligible & ~blocked;
+  assign request = (|(open_request & backlogged)) ? (open_request & backlogged) : open_request;
+
+  // ==========================================================================
   // Round-robin choice
   // ==========================================================================
   sal_rr_arbiter #(
@@ -82,7 +124,7 @@ module sal_scheduler
   ) u_arbiter (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req         (eligible),
+      .req         (request),
       .advance     (evaluate && grant_valid),
       .grant_valid (grant_valid),
       .grant_index (grant_index),
@@ -230,6 +272,9 @@ module sal_scheduler
 
   pick_not_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) pick.valid |-> !outstanding[pick.channel]);
+
+  eligible_is_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) |eligible |-> grant_valid);
 
   pick_was_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) evaluate && grant_valid |-> eligible[grant_index]);

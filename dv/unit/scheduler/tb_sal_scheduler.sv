@@ -26,6 +26,11 @@ module tb_sal_scheduler;
   localparam longint unsigned SOLO_TURNAROUND = 33;
   localparam longint unsigned TURNAROUND_LIMIT = 36;
   localparam longint unsigned WAIT_LIMIT = 64'(ISSUE_WAIT_MAX);
+  localparam int unsigned IN_STEP_PERIOD = 57;
+  localparam logic [RATE_W-1:0] IN_STEP_RATE = RATE_W'(18434);  // 5.86 Msym/s
+  localparam int unsigned IN_STEP_FILL_CYCLES = 600;
+  localparam int unsigned IN_STEP_CYCLES = 6000;
+  localparam real FAST_SYMBOL_CYCLES = 333.333 / 8.0;
   localparam longint unsigned WATCHDOG_CYCLES = 100000;
   localparam longint CREDIT_UNIT = longint'(CREDIT_ONE);
   localparam longint CREDIT_CAP = longint'(CREDIT_BURST);
@@ -34,7 +39,8 @@ module tb_sal_scheduler;
     MODE_RESET,
     MODE_RANDOM,
     MODE_FULL,
-    MODE_SOLO
+    MODE_SOLO,
+    MODE_IN_STEP
   } mode_e;
 
   // ==========================================================================
@@ -323,6 +329,8 @@ module tb_sal_scheduler;
   longint unsigned solo_picks           [           $];
   longint unsigned solo_start;
   longint unsigned full_release;
+  longint unsigned in_step_picks;
+  longint unsigned in_step_start;
 
   task automatic drive_next();
     int unsigned p;
@@ -341,6 +349,9 @@ module tb_sal_scheduler;
       retire_gen[p]   = chan_ctl.gen[p];
       if (mode == MODE_SOLO && p == solo_channel && cycle > solo_start) begin
         solo_picks.push_back(cycle);
+      end
+      if (mode == MODE_IN_STEP && p == NUM_CHANNELS - 1 && cycle > in_step_start) begin
+        in_step_picks++;
       end
     end
 
@@ -423,6 +434,18 @@ module tb_sal_scheduler;
       next_ctl.chan_reset = '0;
       next_t2 = {NUM_CHANNELS{T2_COUNT_W'(T2_FIFO_DEPTH)}};
       next_credit = {NUM_CHANNELS{cycle + 1 >= full_release}};
+    end
+    if (mode == MODE_IN_STEP) begin
+      next_ctl.active = '1;
+      next_ctl.chan_reset = '0;
+      next_credit = '1;
+      for (int unsigned c = 0; c < NUM_CHANNELS - 1; c++) begin
+        next_t2[c] = pick.valid && p == c ? t2_count[c] - T2_COUNT_W'(2) : t2_count[c];
+        if (cycle % IN_STEP_PERIOD == c && next_t2[c] <= T2_COUNT_W'(T2_FIFO_DEPTH - 2)) begin
+          next_t2[c] = next_t2[c] + T2_COUNT_W'(2);
+        end
+      end
+      next_t2[NUM_CHANNELS-1] = T2_COUNT_W'(T2_FIFO_DEPTH);
     end
     if (mode == MODE_SOLO) begin
       next_t2[solo_channel] = T2_COUNT_W'(T2_FIFO_DEPTH);
@@ -529,6 +552,34 @@ module tb_sal_scheduler;
     end
   endtask
 
+  // Fifteen channels at 5.86 Msym/s receive their two T/2 samples each
+  // symbol period one after another in channel order, as in-phase arrivals
+  // leave the front end, while the last channel at 8 Msym/s stays backlogged.
+  // The backlogged channel must still get a symbol every 41.7 cycles.
+  task automatic run_in_step();
+    real interval;
+
+    mode = MODE_IN_STEP;
+    for (int unsigned c = 0; c < NUM_CHANNELS - 1; c++) begin
+      cfg.chan[c].rate <= IN_STEP_RATE;
+    end
+    cfg.chan[NUM_CHANNELS-1].rate <= RATE_MAX;
+    in_step_picks = 0;
+    in_step_start = cycle + 64'(IN_STEP_FILL_CYCLES);
+    repeat (IN_STEP_FILL_CYCLES + IN_STEP_CYCLES) step();
+
+    interval = in_step_picks == 0 ? real'(IN_STEP_CYCLES) :
+        real'(IN_STEP_CYCLES) / real'(in_step_picks);
+    $display("MEASURE in_step_fast_cycles_per_symbol %0.2f", interval);
+    if (interval > FAST_SYMBOL_CYCLES) begin
+      fail($sformatf(
+           "backlogged 8 Msym/s channel among in-step channels got a symbol every %0.2f cycles, limit %0.2f",
+           interval,
+           FAST_SYMBOL_CYCLES
+           ));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -562,6 +613,7 @@ module tb_sal_scheduler;
     run_reset($urandom_range(5, 1));
     run_random(SECOND_RANDOM_CYCLES);
     run_full();
+    run_in_step();
     run_solo();
 
     $display("MEASURE picks %0d", picks);
