@@ -260,6 +260,20 @@ its own sample sequence. A pass whose generation is stale when it completes
 writes nothing and pushes nothing. Each channel's ``agc_count`` is compared with ``AGC_FAST_LEN`` beside its
 state, so the AGC stage only selects between two shifts.
 
+A channel that is eligible in the cycle after its pass ends, or has stayed
+eligible since, has work queued behind its pass. Such channels are picked
+ahead of the others, in round-robin order among themselves. The plan used
+round robin alone, which cannot sustain 8 Msym/s. A channel's passes are at
+least 16 cycles apart, and at 8 Msym/s it needs one every 20.8 cycles, while
+round robin may pass a waiting channel over once per other channel. When the
+samples of channels of one rate arrive in channel order, as a channelizer that
+sends its channels in turn delivers them, the pointer moves with the arrivals
+and a channel outside that group is picked once per arrival round. Fifteen
+channels at 5.86 Msym/s held an 8 Msym/s channel to one pass every 28.4
+cycles in this way, and its partition overflowed. The priority keeps the wait
+bound of round robin, because no other channel can be picked twice within 16
+cycles, so a waiting channel is picked within 15 cycles in either class.
+
 The number of channels the front end serves is set by its parameter
 ``NUM_FE_CHANNELS``, which defaults to ``NUM_CHANNELS``, so the block always
 holds the full front end. A front end of fewer channels is built from the same
@@ -280,6 +294,20 @@ is in its reset cycle, is zero. The round-robin order passes
 an eligible channel over at most once per other channel, so its slot starts
 within 15 slots of its becoming eligible plus the slot alignment and prefetch,
 at most 53 cycles against the limit of 64.
+
+Channels with a full T/2 FIFO are backlogged and are picked ahead of the
+others, in round-robin order among themselves. An 8 Msym/s channel needs a
+symbol every 41.7 cycles, and with its turnaround of 33 cycles it can wait
+only 8.7 cycles per symbol on average, while round robin allows 15 slots.
+In the plan's round robin alone, fifteen channels that became eligible in
+step were each served between two picks of a backlogged 8 Msym/s channel,
+which then got one symbol every 57 cycles. The priority never lets a channel
+pass another twice in one wait. For every eligible channel the scheduler
+records the channels charged since it became eligible, and those channels are
+not picked while it stays eligible. The channel that has waited longest is
+never held back this way, so a slot is never left empty while a channel is
+eligible, and the bound of one pass-over per other channel and 53 cycles
+holds as before.
 
 6 Context Manager
 =================

@@ -14,9 +14,13 @@ module tb_sal_frontend;
   localparam int unsigned SATURATE_CYCLES = 80000;
   localparam int unsigned DRAIN_CYCLES = 400;
   localparam int unsigned PASS_INTERVAL = 16;
+  localparam int unsigned IN_STEP_PERIOD = 28;
+  localparam int unsigned IN_STEP_SETTLE = 400;
+  localparam int unsigned IN_STEP_CYCLES = 4000;
+  localparam real FAST_PASS_CYCLES = 333.333 / 16.0;
   localparam int unsigned DRAIN_LIMIT = 2 * BACKLOG_FILL * PASS_INTERVAL;
   localparam int unsigned WATCHDOG_CYCLES = 2 * RANDOM_CYCLES + BACKLOG_CYCLES + SATURATE_CYCLES
-      + DRAIN_LIMIT + 20000;
+      + IN_STEP_SETTLE + IN_STEP_CYCLES + 2 * DRAIN_LIMIT + 20000;
   localparam int unsigned AGC_COUNT_MAX = (1 << AID_COUNT_W) - 1;
   localparam int unsigned RESET_OFFSET_MAX = 16;
   localparam int unsigned MAX_ERRORS = 10;
@@ -103,6 +107,9 @@ module tb_sal_frontend;
   int unsigned                    errors;
   int unsigned                    passes              [     NUM_CHANNELS];
   bit                             measuring;
+  bit                             in_step;
+  bit                             in_step_measuring;
+  int unsigned                    in_step_passes;
   logic        [NUM_CHANNELS-1:0] avail_next;
   bit                             resets_enabled;
 
@@ -364,11 +371,11 @@ module tb_sal_frontend;
       if (t2_count[c] >= 2 && stall_until[c] <= cycle && !chan_ctl.chan_reset[c]) begin
         ready.push_back(c);
       end
-      if (stall_until[c] <= cycle && $urandom_range(2999) == 0 && !fill_all) begin
+      if (stall_until[c] <= cycle && $urandom_range(2999) == 0 && !fill_all && !in_step) begin
         stall_until[c] = cycle + $urandom_range(300, 20);
       end
     end
-    if (ready.size() != 0 && (fill_all || $urandom_range(99) < 60)) begin
+    if (ready.size() != 0 && (fill_all || in_step || $urandom_range(99) < 60)) begin
       pop_channel = ready[$urandom_range(ready.size()-1)];
       t2_pop = '{valid: 1'b1, channel: chan_t'(pop_channel)};
       if (expected[pop_channel].size() < 2) begin
@@ -396,6 +403,14 @@ module tb_sal_frontend;
               999
           ) < arrival_permille[channel] * NUM_CHANNELS / 2 && !chan_ctl.chan_reset[channel]) begin
         arrive(channel);
+      end
+    end
+    if (in_step) begin
+      if (cycle % IN_STEP_PERIOD < NUM_CHANNELS - 1) begin
+        arrive(chan_t'(cycle % IN_STEP_PERIOD));
+      end
+      while (ingress[NUM_CHANNELS-1].size() < BACKLOG_FILL) begin
+        arrive(chan_t'(NUM_CHANNELS - 1));
       end
     end
     if (fill_all) begin
@@ -429,6 +444,9 @@ module tb_sal_frontend;
       response_pipe[0] = '{valid: 1'b1, sample : entry.sample};
       if (measuring) begin
         passes[channel] += (entry.outputs == 2) ? 2 : 1;
+      end
+      if (in_step_measuring && channel == NUM_CHANNELS - 1) begin
+        in_step_passes += (entry.outputs == 2) ? 2 : 1;
       end
 
       // Reset of this channel at a random offset into the pass just started
@@ -477,6 +495,9 @@ module tb_sal_frontend;
     t2_pop = '0;
     pair_due = 1'b0;
     measuring = 1'b0;
+    in_step = 1'b0;
+    in_step_measuring = 1'b0;
+    in_step_passes = 0;
     for (int k = 0; k < SAMPLE_RD_LATENCY; k++) begin
       response_pipe[k].valid = 1'b0;
     end
@@ -498,6 +519,27 @@ module tb_sal_frontend;
     measuring = 1'b1;
     repeat (BACKLOG_CYCLES) run_cycle(1'b0, 1'b1);
     measuring = 1'b0;
+
+    // Fifteen channels at 5.86 Msym/s whose samples arrive one per cycle in
+    // channel order, and the last channel backlogged, which needs a pass
+    // every 20.8 cycles at 8 Msym/s. The backlog above is drained first.
+    for (int unsigned k = 0; k < DRAIN_LIMIT; k++) begin
+      bit busy;
+      busy = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        busy |= ingress[c].size() != 0;
+      end
+      if (!busy) begin
+        break;
+      end
+      run_cycle(1'b0, 1'b0);
+    end
+    in_step = 1'b1;
+    repeat (IN_STEP_SETTLE) run_cycle(1'b0, 1'b0);
+    in_step_measuring = 1'b1;
+    repeat (IN_STEP_CYCLES) run_cycle(1'b0, 1'b0);
+    in_step_measuring = 1'b0;
+    in_step = 1'b0;
 
     // Random traffic again with the fast start off
     restart_due = 1'b1;
@@ -590,6 +632,16 @@ module tb_sal_frontend;
             $sformatf(
             "channel %0d served %0d times in %0d backlogged cycles", c, passes[c], BACKLOG_CYCLES));
       end
+    end
+
+    $display("in step: backlogged channel served every %0.2f cycles, limit %0.2f",
+             real'(IN_STEP_CYCLES) / real'(in_step_passes), FAST_PASS_CYCLES);
+    if (real'(IN_STEP_CYCLES) > FAST_PASS_CYCLES * real'(in_step_passes)) begin
+      fail_case($sformatf(
+                "backlogged channel served %0d times in %0d cycles among in-step arrivals",
+                in_step_passes,
+                IN_STEP_CYCLES
+                ));
     end
 
     $display("pairs checked %0d, resets %0d (%0d timed into a pass)", total_pairs, reset_count,

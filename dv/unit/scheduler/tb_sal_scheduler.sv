@@ -26,7 +26,7 @@ module tb_sal_scheduler;
   localparam longint unsigned SOLO_TURNAROUND = 33;
   localparam longint unsigned TURNAROUND_LIMIT = 36;
   localparam longint unsigned WAIT_LIMIT = 64'(ISSUE_WAIT_MAX);
-  localparam int unsigned IN_STEP_PERIOD = 57;
+  localparam longint unsigned IN_STEP_PERIOD = 57;
   localparam logic [RATE_W-1:0] IN_STEP_RATE = RATE_W'(18434);  // 5.86 Msym/s
   localparam int unsigned IN_STEP_FILL_CYCLES = 600;
   localparam int unsigned IN_STEP_CYCLES = 6000;
@@ -441,7 +441,7 @@ module tb_sal_scheduler;
       next_credit = '1;
       for (int unsigned c = 0; c < NUM_CHANNELS - 1; c++) begin
         next_t2[c] = pick.valid && p == c ? t2_count[c] - T2_COUNT_W'(2) : t2_count[c];
-        if (cycle % IN_STEP_PERIOD == c && next_t2[c] <= T2_COUNT_W'(T2_FIFO_DEPTH - 2)) begin
+        if (cycle % IN_STEP_PERIOD == 64'(c) && next_t2[c] <= T2_COUNT_W'(T2_FIFO_DEPTH - 2)) begin
           next_t2[c] = next_t2[c] + T2_COUNT_W'(2);
         end
       end
