@@ -20,7 +20,8 @@ findings 23 to 25 found findings 27 to 30, working on the specification and on
 longer noise runs of the floating-point model. The frequency search was
 reviewed before its design work with the measured acquisition results in
 hand (findings 31 to 35), and that review also corrected the tests of
-findings 1 and 19. Each row below is a fault
+findings 1 and 19. The top-level tests of the search found findings 36 and
+37. Each row below is a fault
 that the reviewers showed with a failing case, the fix now in the design and
 the test or run that covers it. A finding without a fix is a known issue of
 the README.
@@ -322,8 +323,7 @@ the README.
        36-cycle budget: 660 symbols, and ``L = 704``. The carrier asserts
        that the entry is present and current at the seed symbol.
      - ``sal_freq_search`` (sixteen requests at once behind one in service,
-       19,267 cycles worst against 23,172), ``top_search_backlog`` (fails,
-       see the README)
+       19,267 cycles worst against 23,172), ``top_search_backlog``
    * - 32
      - A 512-symbol capture on a plain 128-point grid lost about 8 dB of
        peak margin against the 1,000-symbol study that motivated the search.
@@ -371,4 +371,27 @@ the README.
        before its lock target. The 128- and 256-QAM runs that have not
        locked are declared by the plateau rule after it, because these
        constellations do not acquire (a known issue of the README).
-
+   * - 36
+     - Round robin alone cannot keep an 8 Msym/s channel fed when fifteen
+       slower channels receive their samples in step, in channel order. The
+       front end and the scheduler each served the whole group between two
+       turns of the fast channel, which fell to 5.86 Msym/s and overflowed
+       its partition under the 96 Msym/s cap.
+     - high
+     - The front end serves first a channel that can start again as soon as
+       its pass ends, and the scheduler serves first a channel whose T/2
+       FIFO is full. A channel that another one has overtaken while it
+       waited holds that one back, so no channel is overtaken twice and the
+       wait bound stands.
+     - ``top_in_phase16``, ``top_search_backlog``, ``sal_scheduler`` and
+       ``sal_frontend`` (a fast channel among in-step arrivals),
+       ``make formal``
+   * - 37
+     - An ``AUTO_GAIN1`` channel that locked on its seed symbol took the seed
+       plus the lock window's mean, which counts the offset twice, and the
+       unlock rule declared it 384 symbols later.
+     - medium
+     - Every window in gain-one form adds its mean to the integrator, except
+       on a declaring symbol and on the seed symbol, where the seed alone
+       replaces the integrator.
+     - ``top_seed_lock`` (six channels locking on their seed symbol)
