@@ -722,8 +722,7 @@ SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
 # Tests that fail on a known issue of the README. They run and report like
 # every other test, and their failure is printed but does not fail the target.
-KNOWN_FAILING := top_false_acq top_declare_gain1 top_acq_lag72 top_mode_change top_false_hiqam \
-  top_search_stale
+KNOWN_FAILING := top_false_acq top_declare_gain1 top_acq_lag72 top_mode_change top_search_stale
 
 # The top-level builds take longest, so they are started first. Make starts
 # a target whose prerequisites were still running only after every other
