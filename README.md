@@ -121,7 +121,8 @@ design with the frequency search unless the row says otherwise.
 | Other channels unchanged by one channel's noise, stall, reset and reconfiguration | bit-identical | fifteen of fifteen | `make test` (`top_isolation`) |
 | Constrained-random scenarios, every symbol checked | six seeds | six of six | `make test` (`top_random_1` to `_6`) |
 | Per-channel turnaround, backlogged 8 Msym/s channel | at most 36 cycles | 33 cycles | `make test` (`sal_scheduler`, `top_smoke`) |
-| Eligible-to-slot-start wait, sixteen channels eligible at once | at most 64 cycles | 51 cycles | `make test` (`sal_scheduler`) |
+| 8 Msym/s channel among fifteen 5.86 Msym/s channels whose samples arrive in step, in channel order (95.9 Msym/s) | no overflow, every symbol | no overflow, 23,999 symbols equal to the model; scheduler model 36.81 cycles a symbol for the fast channel (41.7 needed), front end one pass every 16.00 cycles (20.83 needed) | `make test` (`top_in_phase16`, `sal_scheduler`, `sal_frontend`) |
+| Eligible-to-slot-start wait, sixteen channels eligible at once | at most 64 cycles | 51 cycles (`sal_scheduler`); 44 cycles in `top_mix16` | `make test` (`sal_scheduler`, `top_mix16`) |
 | Six-tap equalizer of the layout flow against the full engine with the other taps held at zero | every response and write-back | 40,000 responses and 120,000 write-backs | `make test` (`sal_eq_reduced`) |
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
@@ -132,20 +133,23 @@ design with the frequency search unless the row says otherwise.
 | Shortened acquisition run, eight channels, -130 to +130 kHz | every channel locks within 6,500 symbols | eight of eight, worst 5,823, median 4,543 | `make test` (`top_acquire`) |
 | Frequency search service time per request, 256-point FFT and peak | at most 1,280 cycles | 1,207 cycles | `make test` (`sal_freq_search`) |
 | Sixteen requests at once behind one in service, request to seed | within `L` = 704 symbols at 33 cycles (23,172 cycles) | 19,267 cycles worst | `make test` (`sal_freq_search`) |
+| Sixteen captures ending in sixteen consecutive slots, one channel 8 Msym/s and backlogged, channel 0 reacquired while its request is in service | every seed at `S + L`, channels 1 to 15 identical to their solo runs | passes: 33,599 symbols equal to the model, `SEED` equal to the model, fifteen of fifteen identical | `make test` (`top_search_backlog`) |
+| `AUTO_GAIN1` channel that locks on its seed symbol (`SEARCH_START` 128, six channels, both signs) | the seed alone replaces the integrator | six of six reach the case; every symbol and `SEED` equal to the model | `make test` (`top_seed_lock`) |
 | FFT peak and seed against the class model: random captures, a tone in every bin of both signs, full scale, ties, stale requests | every request | 649 requests, every bin and epoch equal | `make test` (`sal_freq_search`) |
-| SNR at SER 1e-3, 32-QAM after lock, RTL against the floating-point model | within 0.3 dB | 16.22 dB against 16.13 dB, 0.09 dB apart | `make ser` |
+| SNR at SER 1e-3, 32-QAM after lock, RTL against the floating-point model | within 0.3 dB | 16.32 dB against 16.16 dB, 0.16 dB apart | `make ser` |
 | False lock declared after the input turns to noise or 16-QAM | within 2,000 symbols | passes; 447 and 640 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
 | Locked channel given a 72-degree taps state, AUTO and AUTO_GAIN1 | declared or back on the grid within 2,000 symbols | passes; back on the grid after 576 and 320 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
 | Tap saturation declared, locked and unlocked | within 2,000 symbols | passes; 192 and 255 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
-| 72-degree taps state at symbol 1,000 of acquisition | never locked off the grid, locked on the grid within 6,500 symbols | three of six lock within 6,500 symbols; channels 0, 1 and 3 are declared once and do not lock in time | `make test` (`top_false_acq`, known failure) |
-| Committed change of loop mode or constellation on a locked channel, every mode path at 0 and +-130 kHz | exactly one reacquire, no declaration before relock | the +-130 kHz channels do not hold lock for 512 symbols before the stream ends, and one channel locks 11.2 degrees off the grid after its commit | `make test` (`top_mode_change`, known failure) |
+| 72-degree taps state at the first symbol after the search capture (1,280) | never locked off the grid, locked on the grid within 6,500 symbols | three of six lock on the grid (3,327 to 3,839 symbols); channels 0 and 3 do not lock, and channel 1 shows lock 43.1 degrees off the grid before its declaration | `make test` (`top_false_acq`, known failure) |
+| Committed change of loop mode or constellation on a locked channel, all twelve ordered mode pairs (ACQ and TRK pairs at 0, +-20 and +80/-90 kHz, AUTO and AUTO_GAIN1 pairs at 0 and +-130 kHz) | exactly one reacquire, no declaration before relock, relock on the grid | exactly one reacquire and no early declaration on every commit; 11 checks fail, all on ACQ relocks: parts of channels 2 and 4 locked 9 to 20.3 degrees off the grid, and channel 5 at +80 kHz with no correlating part | `make test` (`top_mode_change`, known failure) |
 | Noise on 128- and 256-QAM channels (and 32-QAM) in ACQ and AUTO_GAIN1 | every lock on noise declared within 2,000 symbols | no lock on any of ten channels in about 6,500 symbols, no declaration | `make test` (`top_noise_hiqam`) |
-| Declaration in AUTO_GAIN1 with `auto_reacq` clear, 100 to 130 kHz | back in gain-one form, relock held 2,000 symbols on the grid | relocks are declared again or lock off the grid; two of four channels never hold lock | `make test` (`top_declare_gain1`, known failure) |
-| 72-degree taps state after lock in ACQ, 60 to 100 kHz | declared within 2,000 symbols | one of four declared, 4,608 symbols after onset | `make test` (`top_acq_lag72`, known failure) |
+| Declaration in AUTO_GAIN1 with `auto_reacq` clear, 100 to 130 kHz | declared or back on the grid within 2,000 symbols, relock held 2,000 symbols on the grid | three of four pass; channel 2, given a noise burst during its capture, relocks at 2,047 on the seed of that capture and is declared again at 2,559 | `make test` (`top_declare_gain1`, known failure) |
+| 72-degree taps state after lock in ACQ, 60 to 100 kHz | declared or back on the grid within 2,000 symbols | the +-100 kHz channels never hold a slip-free lock for 512 symbols; the others are back on the grid but later show lock off the grid (61 failed checks) | `make test` (`top_acq_lag72`, known failure) |
+| 72-degree taps state after lock on 64- and 256-QAM (256-QAM in AUTO only), and tap saturation | declared or back on the grid within 2,000 symbols; saturation declared | passes: back on the grid after 320 to 512 symbols on four channels, saturation declared after 128 and 192 symbols | `make test` (`top_false_hiqam`) |
 | 72-degree taps state at symbol 2,500 of a converged channel kept from locking (`LOCK_VAR` zero) | declared or back on the grid within 2,000 symbols | passes; back on the grid on six of six, within 1,339 symbols on the design before the frequency search, not read again | `make test` (`top_false_conv`) |
 | Paper mode: phase accumulator equal to the running sum of detector outputs | every symbol | 20,000 of 20,000 | `make test` (`top_paper`) |
 | Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | 37,437 of 37,437; 515 boundary components, 21 of them differ; RTL flags and state equal to the model's on 20,000 of 20,000 symbols (`top_paper`) | `make paper` |
-| Capture edge at 8 Msym/s, +-215 and +-230 kHz (either side of pi/18 times the rate, 222.2 kHz), with and without echoes, eight channels per mode | outcome stated per side | AUTO locks eight of eight on both sides (2,559 to 7,551 symbols); AUTO_GAIN1 holds lock at the end on four of eight (+-215 and +230 kHz with echoes, -215 kHz without); ACQ holds lock on none; every symbol equal to the model | `make edge` |
+| Capture edge at 8 Msym/s, +-215 and +-230 kHz (either side of pi/18 times the rate, 222.2 kHz), with and without echoes, eight channels per mode | the outcome per side and mode of the algorithm specification, section 4.8 | ACQ not locked on eight of eight and AUTO locked on eight of eight, as stated; AUTO_GAIN1 locked on seven of eight, against eight stated (the +230 kHz channel with echoes ends unlocked); every symbol equal to the model | `make edge` (fails) |
 | Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight (6,143 symbols); 256-QAM none of eight; no declaration within the budget, fifteen plateau declarations after it (14,079 to 15,103 symbols) on unlocked runs; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 3,647 symbols, at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo and 256-QAM at 0 kHz without echo do not lock (the floating-point model locks the 128-QAM runs at 4,415 and 1,535); no declaration; every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | five of eight; 128-QAM at 0 and +20 kHz, with and without echoes, at 831 to 2,623 symbols, the two -20 kHz runs do not lock; 256-QAM one of two (1,791); every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_set`) |
@@ -159,21 +163,41 @@ design with the frequency search unless the row says otherwise.
 
 ## Known Issues
 
+The acquisition and lock targets below are missed after two designs of the
+frequency search and are released as they stand, with their best figures.
+
 - Blind acquisition misses its target: 44 of the 48 runs of the acquisition
   set and its two extra seed sets lock within 6,500 symbols in RTL
-  (`make acquire`) and 44 of 48 on the floating-point model. This is the
-  second design of the frequency search. The first, as planned (loop frozen
-  and taps held at the centre spike until the seed, ring-weighted fourth
-  power), locked 32 of 48 on the floating-point model, because the held taps
-  leave the documents' echoes in the capture and their interference moves
-  symbols across ring boundaries. The search now runs beside a normal
-  acquisition and seeds only a channel still unlocked at its seed symbol,
-  with the plain fourth power. Its capture of 1,024 symbols is still too
-  short on this channel: even on ideal on-time samples only 27 of the 48
-  peaks fall within one bin of the true offset. The four misses do not lock
-  within 8,000 symbols. Since `PLATEAU_ARM` resets to 12,288 the plateau
-  rule no longer restarts them on the floating-point model (`make acquire`
-  not rerun).
+  (`make acquire`, run again on the present design with the same result)
+  and 44 of 48 on the floating-point model. The first design of the search,
+  as planned (loop frozen and taps held at the centre spike until the seed,
+  ring-weighted fourth power), locked 32 of 48 on the floating-point model,
+  because the held taps leave the documents' echoes in the capture and their
+  interference moves symbols across ring boundaries. The search now runs
+  beside a normal acquisition and seeds only a channel still unlocked at its
+  seed symbol, with the plain fourth power. Its capture of 1,024 symbols is
+  still too short on this channel: even on ideal on-time samples only 27 of
+  the 48 peaks fall within one bin of the true offset.
+- The search and the gain-one lock are not symmetric in the sign of the
+  offset, on the RTL and on both models. At +130 kHz the search peaks at
+  bins such as 45, 27, -101, 31, -21 and 18 where about +107 is expected,
+  while the echo-free -130 kHz channels find -107. On the Python model with
+  the search off, AUTO_GAIN1 64-QAM at 80 to 131 kHz first locked within
+  2,700 symbols on 27 of 31 positive offsets against 26 of 112 negative
+  ones. The cause is not established.
+- After a full initialization (enable or reset) the search's peak can be
+  far from the offset: in `top_search_stale` channels 0, 1, 2 and 11 got
+  bins 122, 116, 98 and 90 against about 70, -70, 42 and 70, while every
+  reacquire in the same run found its bin within one. The cause is not
+  established.
+- A wrong seed can undo a good lock. The seed replaces the integrator of a
+  channel that has not locked before its seed symbol, even when its own
+  loop already holds the offset or it locks on that symbol. In
+  `top_seed_lock` two of the six channels lock on the seed symbol with the
+  right offset, take a false bin and are declared 448 symbols later. In
+  `top_declare_gain1` a channel whose capture held a noise burst is seeded
+  from it after its declaration, relocks 6 degrees a symbol off and is
+  declared again.
 - 64-, 128- and 256-QAM do not acquire at the reset configuration. In RTL
   (`make qam`) 16-QAM locks eight of eight, 64-QAM none, 128-QAM one
   (6,143 symbols) and 256-QAM none of eight, and the floating-point model
@@ -181,103 +205,77 @@ design with the frequency search unless the row says otherwise.
   within one bin, but the equalizer does not open the eye. On the
   floating-point model the acquisition loop (`acq_kp` 1, `acq_ki` 7) turns
   the constellation with every wrong decision faster than the equalizer
-  converges. A narrow loop (`acq_kp` 4 to 7) lets the equalizer converge,
-  but it does not pull in the error of up to half a bin (0.6 kHz) that the
-  search leaves, so the constellation keeps turning. The 15-dB 64-QAM runs
-  also settle at a decision-error power of about 84,000 per window even with
-  the carrier phase given, just above `LOCK_PWR`. No reset value tried meets
-  the target. `EQ_HOLD` 2,000 with `acq_kp` 4 and `acq_ki` 13 locks two of
-  eight 64-QAM and three of sixteen 128- and 256-QAM runs in time, but only
-  26 of the 48 acquisition runs. The channel settings of `acq_qam_set` lock
-  five of eight 128-QAM runs within 13,000 symbols and no 256-QAM run.
+  converges, and a narrow loop (`acq_kp` 4 to 7) lets the equalizer converge
+  but does not pull in the error of up to half a bin (0.6 kHz) that the
+  search leaves. The 15-dB 64-QAM runs settle at a decision-error power of
+  about 84,000 per window even with the carrier phase given, just above
+  `LOCK_PWR`. No reset value tried meets the target. `EQ_HOLD` 2,000 with
+  `acq_kp` 4 and `acq_ki` 13 locks two of eight 64-QAM and three of sixteen
+  128- and 256-QAM runs in time, but only 26 of the 48 acquisition runs.
+  The channel settings of `acq_qam_set` lock five of eight 128-QAM runs
+  within 13,000 symbols and no 256-QAM run. On `acq_qam_mild` the
+  floating-point model locks the two 128-QAM runs without echo and the RTL
+  does not.
 - The plateau rule restarts no run of `qam_set` or `qam_set_hi` before its
-  lock target (design review finding 35). `PLATEAU_ARM` is 16 bits wide and
+  lock target (design review finding 35): `PLATEAU_ARM` is 16 bits wide and
   resets to 12,288, so the first plateau declaration can come at symbol
-  14,079. In `make qam` no 16- or 64-QAM run is declared, and the fifteen
-  128- and 256-QAM runs still unlocked are declared by the plateau rule
+  14,079. The fifteen 128- and 256-QAM runs still unlocked are declared
   between symbols 14,079 and 15,103, after their budget.
 - The ring weights of the fourth power (`SEARCH_RING`) help only where the
-  eye is open before the equalizer converges, and reset to off.
-- The capture length is fixed at 1,024 symbols and the register field is an
-  enable (`SEARCH_EN`), not a length, because a shorter capture would let a
-  channel queue a second request before its first is served, which breaks
-  the queue depth and the bound on `L`.
-- `top_false_acq` fails: with the taps turned by 72 degrees at symbol 1,000,
-  channel 0 (AUTO) is declared once and does not lock within 6,500 symbols,
-  and channel 3 (AUTO_GAIN1) locks at symbol 3,583 but shows lock up to 39.5
-  degrees off the grid until its declarations at 4,095 and 5,375.
-- `top_false_hiqam` fails: the 256-QAM channels never hold lock, so their
-  false states are never formed, and the 64-QAM channels turned 72 degrees
-  after lock are not declared within 2,000 symbols.
-- ACQ is the documents' loop and slips. At 60 to 100 kHz and 30 to 40 dB
-  (`top_acq_lag72`) its lock slips by a quarter turn every few hundred
-  symbols while the eps-variance rule keeps it locked: the channels at
-  +-100 kHz never hold a slip-free window, and the other four, whose
-  72-degree state is turned back to the grid at once, later show lock off
-  the grid. At 8 Msym/s (`make edge`) it holds no lock at +-215 kHz, inside
-  pi/18, at 15 dB.
-- AUTO_GAIN1 now takes every gain-one window mean into its increment and
-  holds lock at the end on seven of the eight `make edge` channels (three
-  before); the one at 230 kHz with echoes is declared twice and ends
-  unlocked. In `top_declare_gain1` a channel that locked before its search
-  ended is given a noise burst during the capture, is declared, and then
-  takes the search's seed from that capture: it relocks 64 symbols later
-  with its integrator 6 degrees per symbol off and is declared again.
-- `top_mode_change` fails: channels at +-130 kHz (4 to 11) do not hold lock
-  for 512 symbols before the stream ends, four of them never reaching a
-  commit, each with two declarations, and channel 2 locks 11.2 degrees off the
-  grid after its commit.
-- `top_search_backlog` fails on a throughput fault of the block, not on
-  corrupt data. The sixteen captures end in sixteen consecutive slots in
-  channel order and the reacquire of channel 0 lands 450 cycles after its
-  symbol S retired, while its request is in service. After the release the
-  scheduler picks channel 15 (8 Msym/s, 100 symbols ahead on its samples,
-  paced at its own rate) only once every 57 cycles, in step with the other
-  fifteen channels at 5.86 Msym/s, although it has two T/2 samples, an output
-  credit and no symbol in flight for about half of the cycles and about 100
-  of every 667 slots stay empty. By cycle 89,224 it has sent 1,524 symbols,
-  exactly as many as each of the others, its 368-sample partition
-  overflows and the dropped sample spoils symbol 1,710 onwards. The earlier
-  mismatch at symbol 1,648 was the same overflow, reached sooner because the
-  test then paced the channel at 8.8 Msym/s. The same sixteen channels
-  without the search test overflow channel 15 at symbol 284 when the
-  samples of the equal-rate channels arrive in channel order
-  (`+test=mix16 +stim=build/stim/search_backlog +stall=0 +pace_in_phase`)
-  and pass with random pacing phases.
+  eye is open before the equalizer converges, and reset to off. The capture
+  length is fixed at 1,024 symbols and the register field is an enable
+  (`SEARCH_EN`), because a shorter capture would let a channel queue a
+  second request before its first is served, which breaks the queue depth
+  and the bound on `L`.
+- `top_false_acq` fails: with the taps turned by 72 degrees at symbol
+  1,280, channels 0 (AUTO) and 3 (AUTO_GAIN1) do not lock within 6,500
+  symbols, and channel 1 (AUTO_GAIN1) locks at 3,263 and shows lock 43.1
+  degrees off the grid in the window ending at 3,583, where it is declared.
+- ACQ is the documents' loop and slips by quarter turns. At 60 to 100 kHz
+  (`top_acq_lag72`) its locks slip while the eps-variance rule keeps them
+  locked, and the +-100 kHz channels never hold a slip-free window. In
+  `top_mode_change` every commit gives exactly one reacquire and no early
+  declaration, but the relocks into ACQ at 0 and +-20 kHz show 64-symbol
+  parts 9 to 20.3 degrees off the grid, and at +80 kHz none correlates with
+  the input. At 8 Msym/s ACQ holds no lock at +-215 kHz, inside pi/18, at
+  15 dB, which the algorithm specification states with its reason.
+- `make edge` fails on one channel: AUTO_GAIN1 at +230 kHz with echoes
+  locks at symbol 4,799 with its integrator 1.4 degrees a symbol off after
+  one noisy window mean, loses lock in tracking and ends unlocked. The other
+  23 channels end as the specification states.
 - `top_search_stale` fails on one late lock. The eighteen cases land in
   their windows, every symbol and `SEED` match the model, and no sample is
   dropped. Channel 1, enabled while its request is in service, is seeded
-  with bin 116 for its offset of -100 kHz (about bin -70) and neither locks
-  nor is declared within 6,500 symbols of the enable, an acquisition miss as
-  in the first item. Channels 0, 2 and 11 also get bins far from their
-  offsets after their initializations and lock within 2,900 symbols.
+  with bin 116 for its offset of -100 kHz and neither locks nor is declared
+  within 6,500 symbols of the enable.
+- The front end and the scheduler serve backlogged channels first (design
+  review finding 36). That every mix within the admission rules is served
+  at every arrival phase without overflow is argued in the architecture
+  specification and checked on one in-step mix at the top level, on the
+  unit tests' in-step cases and on a slot model of about 40 mixes outside
+  the repository; it is not proved. The scheduler's check that no channel
+  is overtaken twice now restates the design's own blocking logic in
+  simulation, so only the `make formal` proof checks it independently.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
-- The seed of a channel that locks on its seed symbol (window mean added to
-  the seed) is in both models and the RTL and asserted, but no test reaches
-  it.
-- At the capture edge of 8 Msym/s the outcome per side and mode is measured
-  (`make edge`) but not yet stated in the specification.
-- SER 1e-3 falls at about 16.1 dB Eb/N0 on both the RTL and the
-  floating-point model, against the documents' 15 dB (`make ser`, design
-  before the frequency search, not repeated).
-- `make synth` infers one small memory outside the RAM wrapper, the
-  frequency search's request queue (16 x 14 bits), which synthesis maps to
-  flops. Design review finding 13 asks that flop arrays be written so that
-  no memory is inferred. `make netlist-test` was not repeated on the netlist
-  of the present design (`make netlist-x` was).
-- Layouts: four of the ten units are laid out (scheduler, egress and ingress
-  at full size, the equalizer at six taps). The context at full size (51,351
-  cells, fifteen macros placed by hand) passed placement, clock tree (1,963
-  hold buffers) and global routing with no setup or hold violation after
-  repair, in its second attempt; detailed routing had not finished its first
-  pass after 43 minutes (80% with 6,877 violations) and was stopped. The
-  front end has a four-channel layout size (`NUM_FE_CHANNELS`) but was not
-  laid out. The control (54,968 cells), the carrier and the frequency search
-  were not laid out.
-- The netlist passes one short test (`make netlist-test`), on an older
-  netlist. An earlier run reported one output beat with unknown bits and
-  then lost its place in that channel; it is not explained.
+- SER 1e-3 falls at 16.3 dB Eb/N0 in RTL and 16.2 dB on the floating-point
+  model, against the documents' 15 dB (`make ser`).
+- Assertion gaps: the carrier's check that the seed entry is current at the
+  seed symbol cannot see a stale entry after the 10-bit epoch wraps (1,024
+  initializations), the order of capture words is checked only in the unit
+  test of `sal_freq_search`, and `sal_phase_loop` has no assertions.
+- Layouts: five of the ten units are laid out (scheduler, egress, ingress
+  and the frequency search at full size, the equalizer at six taps). The
+  context at full size (51,351 cells, fifteen macros placed by hand) passed
+  placement, clock tree (1,963 hold buffers) and global routing with no
+  setup or hold violation after repair in its second attempt; detailed
+  routing had not finished its first pass after 43 minutes (80% with 6,877
+  violations) and was stopped, so the context layout is a miss with that
+  best figure. The control (54,968 cells), the front end at its
+  four-channel layout size (`NUM_FE_CHANNELS`) and the carrier were not laid
+  out, because one layout runs at a time on this machine and each takes one
+  to two hours. The frequency search was laid out from the RTL before its
+  request queue's storage was declared packed, which holds the same flops.
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
 - The model check runs on seed 1, which reaches every cover point of the
