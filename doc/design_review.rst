@@ -46,8 +46,7 @@ the README.
        acquisition, corrected by the frequency-search review: a turn of an
        unconverged equalizer must never lock off the grid and must lock on
        the grid within 6,500 symbols, given after the search capture; fails,
-       and the same run without the turn fails the same checks, see the
-       README)
+       see the README)
    * - 2
      - Near the capture bound the gain-one loop's standing rotation makes a
        true lock and a 72-degree state look alike on decision-error power.
@@ -371,6 +370,8 @@ the README.
        before its lock target. The 128- and 256-QAM runs that have not
        locked are declared by the plateau rule after it, because these
        constellations do not acquire (a known issue of the README).
+       ``top_false_hiqam`` (a 72-degree state and tap saturation after lock
+       on 64- and 256-QAM, within 2,000 symbols).
    * - 36
      - Round robin alone cannot keep an 8 Msym/s channel fed when fifteen
        slower channels receive their samples in step, in channel order. The

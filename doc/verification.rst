@@ -211,7 +211,7 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - noise alone for 6,500 symbols on channels set to 128- and 256-QAM,
        and to 32-QAM as a control, in ACQ and AUTO_GAIN1; every lock shown
        on noise must be declared within 2,000 symbols of its first locked
-       symbol (fails, see the README)
+       symbol
    * - ``top_declare_gain1``
      - AUTO_GAIN1 with ``auto_reacq`` clear, echo-free 32-QAM at 100 to
        130 kHz; a channel that has shown lock for 128 symbols is given a
