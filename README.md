@@ -80,14 +80,14 @@ make -j6 lint coverage test elab formal mutants
 
 This is the command that continuous integration runs through `.ci/run`,
 which installs ccache, NumPy and SciPy where they are missing. A clean clone
-with an empty HOME ran it in 26 minutes (1,549 s) on this machine, with a
-netlist simulation in Icarus Verilog and a synthesis report on two more cores
-for part of the run and no layout. Later commits changed only the documents
-and two known-failing tests (a longer watchdog for `top_mode_change` and the
-alignment of the search tests). The test program's initial processes, one
-coroutine of about 175,000 lines for the top-level testbench, are compiled
-without optimization (`dv/top/sal_test_program.mk`), which took that file's
-compile from over twenty minutes to under two.
+with an empty HOME ran it in 24 minutes (1,467 s) on this machine, with a
+synthesis and netlist simulations in Icarus Verilog on other cores
+throughout and no layout; 48 tests passed with five known failures. Later
+commits changed only the documents. The test program's initial processes,
+one coroutine of about 175,000 lines for the top-level testbench, are
+compiled without optimization (`dv/top/sal_test_program.mk`), which took that
+file's compile from over twenty minutes to under two, so the test program is
+not split into separate processes.
 The test builds compile through
 ccache with the cache in the build folder, so the coverage and mutant builds
 of one run compile only the files that their own flags or change make new,
@@ -153,13 +153,13 @@ design with the frequency search unless the row says otherwise.
 | Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight (6,143 symbols); 256-QAM none of eight; no declaration within the budget, fifteen plateau declarations after it (14,079 to 15,103 symbols) on unlocked runs; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 3,647 symbols, at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo and 256-QAM at 0 kHz without echo do not lock (the floating-point model locks the 128-QAM runs at 4,415 and 1,535); no declaration; every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | five of eight; 128-QAM at 0 and +20 kHz, with and without echoes, at 831 to 2,623 symbols, the two -20 kHz runs do not lock; 256-QAM one of two (1,791); every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_set`) |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (586 of 590), 98.3% of branches (647 of 658), fourteen of fourteen points | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (595 of 599), 98.5% of branches (650 of 660), fourteen of fourteen points | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 38 of 38 run, two waived as equivalent; one more row is kept as a comment because it does not build | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +889.6 ps, no failing endpoint (APB address to read data), on the design before the backlog priority of the front end and scheduler | `make synth` |
 | Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 543,970 cells, 81,437.2 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable; same design as the row above | `make synth`, `make elab` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of the two rows above | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels | every symbol | 240 of 240, 5,631 cycles in 27 minutes, on the netlist from before the rotated-grid statistic | `make netlist-test` |
-| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; all four with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer` |
+| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; all five with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search` |
 
 ## Known Issues
 
