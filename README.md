@@ -38,6 +38,9 @@ processes a symbol every three cycles.
   that starts one pass per cycle.
 - Rate-credit round-robin scheduler with a one-eighth catch-up margin, a burst
   cap and admission of 0.5 to 8 Msym/s per channel under an aggregate cap.
+  The scheduler and the front end serve backlogged channels first, with no
+  channel overtaken twice, so a fast channel keeps up when slower ones
+  receive their samples in step.
 - 48-tap T/2 equalizer with 18-bit taps, rotated-beta stop-and-go update,
   power-of-two step sizes, leakage, counted saturation and a hold after every
   initialization.
@@ -45,8 +48,9 @@ processes a symbol every three cycles.
   256-QAM, vectoring-CORDIC arcsine detector, and a phase loop with four
   modes: the documents' gain-one loop (ACQ), a proportional-integral loop
   (TRK), a proportional-integral loop that shifts from acquisition to tracking
-  gains at lock (AUTO, the reset mode) and the gain-one loop followed by a
-  seeded tracking loop (AUTO_GAIN1).
+  gains at lock (AUTO, the reset mode) and the gain-one loop with an
+  increment that each 64-symbol window's mean moves towards the offset,
+  followed by a tracking loop at lock (AUTO_GAIN1).
 - Lock, false-lock and divergence detection, with trial slicers at +-18
   degrees that catch a converged constellation off the grid, and automatic
   reacquisition of the declaring channel. A committed change of loop mode or
