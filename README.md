@@ -165,6 +165,17 @@ design with the frequency search unless the row says otherwise.
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of the design before the backlog priority | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; all five with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search` |
 
+## Release Notes
+
+Version 1.0 holds every unit of the architecture in RTL, the frequency
+search included, with no known data corruption or hang, and synthesizes
+with positive slack at 333 MHz. It misses targets of the requirements,
+each after two attempts and listed below with its best figure: blind
+acquisition locks 44 of the 48 runs, 64- to 256-QAM do not acquire at the
+reset configuration, and the gain-one modes (ACQ, and AUTO_GAIN1 at the
+capture edge) do not hold lock where the tests require it. Five of the ten
+units are laid out.
+
 ## Known Issues
 
 The acquisition and lock targets below are missed after two designs of the
