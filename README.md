@@ -153,7 +153,7 @@ design with the frequency search unless the row says otherwise.
 | 72-degree taps state at symbol 2,500 of a converged channel kept from locking (`LOCK_VAR` zero) | declared or back on the grid within 2,000 symbols | passes; back on the grid on six of six, within 1,339 symbols on the design before the frequency search, not read again | `make test` (`top_false_conv`) |
 | Paper mode: phase accumulator equal to the running sum of detector outputs | every symbol | 20,000 of 20,000 | `make test` (`top_paper`) |
 | Paper mode: stop-and-go flags against the floating-point model, one step from the bit-exact state, every symbol after the hold | every component outside the fixed-point bound agrees | 37,437 of 37,437; 515 boundary components, 21 of them differ; RTL flags and state equal to the model's on 20,000 of 20,000 symbols (`top_paper`) | `make paper` |
-| Capture edge at 8 Msym/s, +-215 and +-230 kHz (either side of pi/18 times the rate, 222.2 kHz), with and without echoes, eight channels per mode | the outcome per side and mode of the algorithm specification, section 4.8 | ACQ not locked on eight of eight and AUTO locked on eight of eight, as stated; AUTO_GAIN1 locked on seven of eight, against eight stated (the +230 kHz channel with echoes ends unlocked); every symbol equal to the model | `make edge` (fails) |
+| Capture edge at 8 Msym/s, +-215 and +-230 kHz (either side of pi/18 times the rate, 222.2 kHz), with and without echoes, eight channels per mode | the outcome per side and mode of the algorithm specification, section 4.8 | 22 of 24 as stated: ACQ unlocked on eight of eight; AUTO locked on seven of eight (the -230 kHz channel without echoes, seeded at bin 81 for about -118, does not lock in 8,000 symbols); AUTO_GAIN1 locked on seven of eight (the +230 kHz channel with echoes ends unlocked after two declarations); every symbol equal to the model | `make edge` (fails) |
 | Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight (6,143 symbols); 256-QAM none of eight; no declaration within the budget, fifteen plateau declarations after it (14,079 to 15,103 symbols) on unlocked runs; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 3,647 symbols, at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo and 256-QAM at 0 kHz without echo do not lock (the floating-point model locks the 128-QAM runs at 4,415 and 1,535); no declaration; every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | five of eight; 128-QAM at 0 and +20 kHz, with and without echoes, at 831 to 2,623 symbols, the two -20 kHz runs do not lock; 256-QAM one of two (1,791); every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_set`) |
@@ -161,7 +161,7 @@ design with the frequency search unless the row says otherwise.
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 38 of 38 run, two waived as equivalent; one more row is kept as a comment because it does not build | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +805.1 ps, no failing endpoint (APB address to read data); scheduler +1,338.0 ps, front end +952.5 ps | `make synth` |
 | Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 545,568 cells, 81,637.7 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
-| Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of the design before the backlog priority (+889.6 ps, 543,970 cells) | `make netlist-x` |
+| Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of the present design and on the one before the backlog priority | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of the design before the backlog priority | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; all five with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search` |
 
@@ -172,8 +172,9 @@ search included, with no known data corruption or hang, and synthesizes
 with positive slack at 333 MHz. It misses targets of the requirements,
 each after two attempts and listed below with its best figure: blind
 acquisition locks 44 of the 48 runs, 64- to 256-QAM do not acquire at the
-reset configuration, and the gain-one modes (ACQ, and AUTO_GAIN1 at the
-capture edge) do not hold lock where the tests require it. Five of the ten
+reset configuration, the gain-one modes (ACQ, and AUTO_GAIN1 at the
+capture edge) do not hold lock where the tests require it, and two of the
+24 capture-edge channels end otherwise than the specification states. Five of the ten
 units are laid out.
 
 ## Known Issues
@@ -254,10 +255,13 @@ frequency search and are released as they stand, with their best figures.
   parts 9 to 20.3 degrees off the grid, and at +80 kHz none correlates with
   the input. At 8 Msym/s ACQ holds no lock at +-215 kHz, inside pi/18, at
   15 dB, which the algorithm specification states with its reason.
-- `make edge` fails on one channel: AUTO_GAIN1 at +230 kHz with echoes
+- `make edge` fails on two channels. AUTO_GAIN1 at +230 kHz with echoes
   locks at symbol 4,799 with its integrator 1.4 degrees a symbol off after
-  one noisy window mean, loses lock in tracking and ends unlocked. The other
-  23 channels end as the specification states.
+  one noisy window mean, loses lock in tracking and ends unlocked. AUTO at
+  -230 kHz without echoes is seeded at bin 81 for an offset of about -118
+  and does not lock within the 8,000 symbols; it locked eight of eight in
+  AUTO, the latest at 7,551 symbols, before the plateau rule's arming was
+  widened. The other 22 channels end as the specification states.
 - `top_search_stale` fails on one late lock. The eighteen cases land in
   their windows, every symbol and `SEED` match the model, and no sample is
   dropped. Channel 1, enabled while its request is in service, is seeded
@@ -291,10 +295,10 @@ frequency search and are released as they stand, with their best figures.
   out, because one layout runs at a time on this machine and each takes one
   to two hours. The frequency search was laid out from the RTL before its
   request queue's storage was declared packed, which holds the same flops.
-- The netlist checks ran on the netlist of the design before the backlog
-  priority of the front end and the scheduler (`make netlist-x`, and
-  `make netlist-test` with every output beat checked for unknown bits, which
-  passed). An earlier `make netlist-test` on an older netlist reported one
+- `make netlist-test` ran on the netlist of the design before the backlog
+  priority of the front end and the scheduler, with every output beat
+  checked for unknown bits, and passed; `make netlist-x` passed on that
+  netlist and on the present one. An earlier `make netlist-test` on an older netlist reported one
   output beat with unknown bits and then lost its place in that channel;
   that run is not explained, and it has not recurred.
 - The 72-degree state is deposited into the behavioural context RAM, so the
