@@ -464,6 +464,22 @@ module tb_sal_frontend;
     @(negedge clk);
   endtask
 
+  // Runs with no arrivals until every ingress queue is empty, at most
+  // DRAIN_LIMIT cycles
+  task automatic drain_ingress();
+    for (int unsigned k = 0; k < DRAIN_LIMIT; k++) begin
+      bit busy;
+      busy = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        busy |= ingress[c].size() != 0;
+      end
+      if (!busy) begin
+        break;
+      end
+      run_cycle(1'b0, 1'b0);
+    end
+  endtask
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -523,17 +539,7 @@ module tb_sal_frontend;
     // Fifteen channels at 5.86 Msym/s whose samples arrive one per cycle in
     // channel order, and the last channel backlogged, which needs a pass
     // every 20.8 cycles at 8 Msym/s. The backlog above is drained first.
-    for (int unsigned k = 0; k < DRAIN_LIMIT; k++) begin
-      bit busy;
-      busy = 1'b0;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        busy |= ingress[c].size() != 0;
-      end
-      if (!busy) begin
-        break;
-      end
-      run_cycle(1'b0, 1'b0);
-    end
+    drain_ingress();
     in_step = 1'b1;
     repeat (IN_STEP_SETTLE) run_cycle(1'b0, 1'b0);
     in_step_measuring = 1'b1;
@@ -566,17 +572,7 @@ module tb_sal_frontend;
     end
 
     // Drain
-    for (int unsigned k = 0; k < DRAIN_LIMIT; k++) begin
-      bit busy;
-      busy = 1'b0;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        busy |= ingress[c].size() != 0;
-      end
-      if (!busy) begin
-        break;
-      end
-      run_cycle(1'b0, 1'b0);
-    end
+    drain_ingress();
     repeat (DRAIN_CYCLES) run_cycle(1'b0, 1'b0);
 
     // Everything the model released was produced, and nothing else
