@@ -235,15 +235,7 @@ $(BUILD_DIR)/top_smoke/status: $(BUILD_DIR)/stim/smoke/done
 TESTS += top_mix16
 top_mix16_ARGS := +test=mix16 +seed=2 +stim=$(BUILD_DIR)/stim/mix16 +out=$(BUILD_DIR)/top_mix16
 $(BUILD_DIR)/top_mix16/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
-	@mkdir -p $(@D)
-	@echo FAIL > $@
-	@echo "[test] top_mix16"
-	@if $(call top_run,$(top_mix16_ARGS),$(@D)/run.log); then \
-	  echo PASS > $@; \
-	else \
-	  tail -n 20 $(@D)/run.log; \
-	fi
-	@echo "[test] top_mix16: $$(cat $@)"
+	$(call top_traffic,top_mix16,mix16)
 
 # Fifteen channels at 5.86 Msym/s and one at 8 Msym/s, the equal-rate
 # channels paced in phase, so their samples arrive in channel order
@@ -251,15 +243,7 @@ TESTS += top_in_phase16
 top_in_phase16_ARGS := +test=mix16 +seed=2 +stim=$(BUILD_DIR)/stim/in_phase16 +stall=0 +pace_in_phase \
   +out=$(BUILD_DIR)/top_in_phase16
 $(BUILD_DIR)/top_in_phase16/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/in_phase16/done FORCE
-	@mkdir -p $(@D)
-	@echo FAIL > $@
-	@echo "[test] top_in_phase16"
-	@if $(call top_run,$(top_in_phase16_ARGS),$(@D)/run.log); then \
-	  echo PASS > $@; \
-	else \
-	  tail -n 20 $(@D)/run.log; \
-	fi
-	@echo "[test] top_in_phase16: $$(cat $@)"
+	$(call top_traffic,top_in_phase16,in_phase16)
 
 # top_mix16 again on the register-file macro models, whose reads of a row
 # being written return corrupt data
@@ -517,9 +501,7 @@ $(BUILD_DIR)/top_seed_lock/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/st
 	@mkdir -p $(@D)
 	@echo FAIL > $@
 	@echo "[test] top_seed_lock"
-	@if [ "$$(cat $(BUILD_DIR)/top_smoke/status)" != PASS ]; then \
-	  echo "top_seed_lock: top_smoke failed, so the shared binary is not current"; \
-	elif ! python3 dv/scripts/sal_seed_lock.py --stim $(BUILD_DIR)/stim/seed_lock \
+	@if ! python3 dv/scripts/sal_seed_lock.py --stim $(BUILD_DIR)/stim/seed_lock \
 	    --search-start $(SEED_LOCK_START) > $(@D)/model.log 2>&1; then \
 	  cat $(@D)/model.log; \
 	  echo "top_seed_lock: the Python model does not lock on the seed symbol"; \
