@@ -687,7 +687,6 @@ module sal_carrier
   // the window's eps sum times four.
   localparam int unsigned EPS_SUM_W = $bits(slot.state.eps_sum);
   localparam int unsigned LOCK_SEED_SHIFT = 2;
-  localparam int unsigned WINDOW_COUNT_W = 6;
   localparam int unsigned DETECTOR_SHIFT = PHASE_W - ANGLE_W;
 
   // The checks read only some fields of the starting state
@@ -732,7 +731,7 @@ module sal_carrier
   assign check_seed_applied = check_seed_taken && !check_start.locked;
   assign check_tracking_set = next_state.tracking && !check_start.tracking;
   assign check_window_add = retire_header.loop_mode == LOOP_AUTO_GAIN1 && !check_start.tracking
-                          && (&check_start.win_count[WINDOW_COUNT_W-1:0]) && !declare
+                          && (&check_start.win_count[SHORT_WINDOW_W-1:0]) && !declare
                           && !check_seed_applied;
   assign age_expected = (&check_start.age) ? check_start.age : check_start.age + 1'b1;
 

@@ -57,7 +57,6 @@ module sal_lock_detector
   localparam int unsigned ACQ_W = $bits(state.acq_windows);
   localparam int unsigned LOCK_VAR_W = $bits(thresholds.lock_var);
   localparam int unsigned WIN_COUNT_W = $bits(state.win_count);
-  localparam int unsigned SHORT_WINDOW_W = 6;
 
   localparam int unsigned SQUARE_W = 2 * ANGLE_W;
   localparam int unsigned SQUARE_SHIFT = 8;

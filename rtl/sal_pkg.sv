@@ -60,6 +60,7 @@ package sal_pkg;
   // Lock detector and start-up aids
   localparam int unsigned PWR256_W = 30;
   localparam int unsigned PWR_HIST_DEPTH = 4;
+  localparam int unsigned SHORT_WINDOW_W = 6;  // 64-symbol lock windows
   localparam int unsigned AGE_W = 12;
   localparam int unsigned EPS_MEAN_W = 12;
   localparam int unsigned AID_COUNT_W = 12;
