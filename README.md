@@ -87,7 +87,10 @@ which installs ccache, NumPy and SciPy where they are missing. A clean clone
 with an empty HOME ran it in 24 minutes (1,467 s) on this machine, with a
 synthesis and netlist simulations in Icarus Verilog on other cores
 throughout and no layout; 48 tests passed with five known failures. Later
-commits changed only the documents. The test program's initial processes,
+commits changed the documents and made three changes of form (one drain
+task in the front-end testbench, two top-level rules through their shared
+recipe, one package constant for the lock window's width), after which
+lint, elab and the tests they touch passed. The test program's initial processes,
 one coroutine of about 175,000 lines for the top-level testbench, are
 compiled without optimization (`dv/top/sal_test_program.mk`), which took that
 file's compile from over twenty minutes to under two, so the test program is
