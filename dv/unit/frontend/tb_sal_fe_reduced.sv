@@ -87,6 +87,10 @@ module tb_sal_fe_reduced;
   // ==========================================================================
   // Channel sources and ingress stand-in
   // ==========================================================================
+  localparam int unsigned SOURCE_CHANNELS = REDUCED_CHANNELS;
+
+  `include "sal_unit_samples.svh"
+
   typedef struct {
     logic    valid;
     sample_t sample;
@@ -98,13 +102,7 @@ module tb_sal_fe_reduced;
   logic                               pair_due;
 
   // Source shape per channel
-  real                                amplitude          [ REDUCED_CHANNELS];
-  real                                noise              [ REDUCED_CHANNELS];
-  int unsigned                        levels             [ REDUCED_CHANNELS];
   int unsigned                        arrival_permille   [ REDUCED_CHANNELS];
-  int                                 symbol_i           [ REDUCED_CHANNELS];
-  int                                 symbol_q           [ REDUCED_CHANNELS];
-  bit                                 on_time_next       [ REDUCED_CHANNELS];
   int unsigned                        stall_until        [ REDUCED_CHANNELS];
 
   // Reset plan
@@ -130,60 +128,6 @@ module tb_sal_fe_reduced;
 
   function automatic bit chance(input int unsigned permille);
     return $urandom_range(999) < permille;
-  endfunction
-
-  function automatic real gaussian();
-    real sum;
-    sum = 0.0;
-    for (int k = 0; k < 12; k++) begin
-      sum += real'($urandom_range(65535)) / 65536.0;
-    end
-    return sum - 6.0;
-  endfunction
-
-  function automatic int clip16(input real value);
-    if (value > 32767.0) begin
-      return 32767;
-    end
-    if (value < -32768.0) begin
-      return -32768;
-    end
-    return $rtoi(value);
-  endfunction
-
-  function automatic int random_level(input int unsigned count);
-    return 2 * int'($urandom_range(count - 1)) - int'(count) + 1;
-  endfunction
-
-  // Two samples per symbol: the symbol itself, then halfway to the next one
-  function automatic sample_t next_sample(input served_t channel);
-    real     value_i;
-    real     value_q;
-    int      next_i;
-    int      next_q;
-    real     unit;
-    sample_t sample;
-    unit = amplitude[channel] / real'(levels[channel]);
-    if (on_time_next[channel]) begin
-      value_i = unit * real'(symbol_i[channel]);
-      value_q = unit * real'(symbol_q[channel]);
-    end else begin
-      next_i = random_level(levels[channel]);
-      next_q = random_level(levels[channel]);
-      value_i = unit * real'(symbol_i[channel] + next_i) / 2.0;
-      value_q = unit * real'(symbol_q[channel] + next_q) / 2.0;
-      symbol_i[channel] = next_i;
-      symbol_q[channel] = next_q;
-    end
-    on_time_next[channel] = !on_time_next[channel];
-    value_i += noise[channel] * gaussian();
-    value_q += noise[channel] * gaussian();
-    if (chance(1)) begin
-      value_i = real'($urandom_range(65535)) - 32768.0;
-    end
-    sample.i = SAMPLE_W'(clip16(value_i));
-    sample.q = SAMPLE_W'(clip16(value_q));
-    return sample;
   endfunction
 
   function automatic sal_cfg_t random_cfg();

@@ -64,6 +64,10 @@ module tb_sal_frontend;
   // ==========================================================================
   // Channel sources, ingress stand-in and models
   // ==========================================================================
+  localparam int unsigned SOURCE_CHANNELS = NUM_CHANNELS;
+
+  `include "sal_unit_samples.svh"
+
   // A queued sample remembers how many T/2 outputs the model released for it,
   // which gives the number of passes it costs.
   typedef struct {
@@ -85,13 +89,7 @@ module tb_sal_frontend;
   chan_t                          pair_channel;
 
   // Source shape per channel
-  real                            amplitude           [     NUM_CHANNELS];
-  real                            noise               [     NUM_CHANNELS];
-  int unsigned                    levels              [     NUM_CHANNELS];
   int unsigned                    arrival_permille    [     NUM_CHANNELS];
-  int                             symbol_i            [     NUM_CHANNELS];
-  int                             symbol_q            [     NUM_CHANNELS];
-  bit                             on_time_next        [     NUM_CHANNELS];
   int unsigned                    stall_until         [     NUM_CHANNELS];
 
   // Reset plan and statistics
@@ -121,60 +119,6 @@ module tb_sal_frontend;
   bit                             restart_due;
   logic        [ AID_COUNT_W-1:0] restart_fast_len;
   logic        [             4:0] restart_fast_shift;
-
-  function automatic real gaussian();
-    real sum;
-    sum = 0.0;
-    for (int k = 0; k < 12; k++) begin
-      sum += real'($urandom_range(65535)) / 65536.0;
-    end
-    return sum - 6.0;
-  endfunction
-
-  function automatic int clip16(input real value);
-    if (value > 32767.0) begin
-      return 32767;
-    end
-    if (value < -32768.0) begin
-      return -32768;
-    end
-    return $rtoi(value);
-  endfunction
-
-  function automatic int random_level(input int unsigned count);
-    return 2 * int'($urandom_range(count - 1)) - int'(count) + 1;
-  endfunction
-
-  // Two samples per symbol: the symbol itself, then halfway to the next one
-  function automatic sample_t next_sample(input chan_t channel);
-    real     value_i;
-    real     value_q;
-    int      next_i;
-    int      next_q;
-    real     unit;
-    sample_t sample;
-    unit = amplitude[channel] / real'(levels[channel]);
-    if (on_time_next[channel]) begin
-      value_i = unit * real'(symbol_i[channel]);
-      value_q = unit * real'(symbol_q[channel]);
-    end else begin
-      next_i = random_level(levels[channel]);
-      next_q = random_level(levels[channel]);
-      value_i = unit * real'(symbol_i[channel] + next_i) / 2.0;
-      value_q = unit * real'(symbol_q[channel] + next_q) / 2.0;
-      symbol_i[channel] = next_i;
-      symbol_q[channel] = next_q;
-    end
-    on_time_next[channel] = !on_time_next[channel];
-    value_i += noise[channel] * gaussian();
-    value_q += noise[channel] * gaussian();
-    if ($urandom_range(999) == 0) begin
-      value_i = real'($urandom_range(65535)) - 32768.0;
-    end
-    sample.i = SAMPLE_W'(clip16(value_i));
-    sample.q = SAMPLE_W'(clip16(value_q));
-    return sample;
-  endfunction
 
   // A new sample enters the ingress queue and the model at once, because the
   // model output depends only on the sample sequence.
