@@ -194,6 +194,19 @@ sal_scheduler_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f
   rtl/sal_scheduler.sv dv/unit/scheduler/tb_sal_scheduler.sv
 sal_scheduler_ARGS  := +seed=1
 
+# Random admissible rate mixes through ingress, the front end and the
+# scheduler, with the engine retiring at its fixed latency. make throughput
+# runs the same binary on more mixes and phases.
+THROUGHPUT_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f rtl/sal_ingress.sv \
+  rtl/sal_t2_fifo.sv rtl/sal_fe_pass.sv rtl/sal_frontend.sv rtl/sal_scheduler.sv \
+  dv/unit/throughput/tb_sal_throughput.sv
+
+TESTS += sal_throughput
+sal_throughput_TOP   := tb_sal_throughput
+sal_throughput_FILES := $(THROUGHPUT_FILES)
+sal_throughput_FLAGS := +incdir+dv/unit/common
+sal_throughput_ARGS  := +seed=1 +mixes=10 +phases=2 +fast_symbols=3000
+
 TESTS += sal_freq_search
 sal_freq_search_TOP   := tb_sal_freq_search
 sal_freq_search_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
@@ -541,6 +554,27 @@ acquire: $(BUILD_DIR)/top_smoke/status $(foreach set,$(ACQUIRE_SETS),$(BUILD_DIR
 	  fi; \
 	done; \
 	exit $$failed
+
+# The admissible-mix check of sal_throughput on 100 mixes at four arrival
+# phases each, outside continuous integration
+THROUGHPUT_DIR  = $(BUILD_DIR)/throughput
+THROUGHPUT_ARGS = +seed=2 +mixes=100 +phases=4 +fast_symbols=3000
+
+.PHONY: throughput
+
+throughput: $(BUILD_DIR)/sal_throughput/status
+	@test -x $(BUILD_DIR)/sal_throughput/obj/sim || { echo "throughput: sal_throughput did not build"; exit 1; }
+	@mkdir -p $(THROUGHPUT_DIR)
+	@if $(BUILD_DIR)/sal_throughput/obj/sim $(SIM_FLAGS) $(THROUGHPUT_ARGS) > $(THROUGHPUT_DIR)/run.log 2>&1 \
+	    && [ "$$(grep -v '^- ' $(THROUGHPUT_DIR)/run.log | tail -n 1)" = PASS ]; then \
+	  grep '^MEASURE' $(THROUGHPUT_DIR)/run.log; \
+	  echo "throughput: PASS"; \
+	else \
+	  grep -E '^(FAILCASE|MEASURE)' $(THROUGHPUT_DIR)/run.log; \
+	  tail -n 3 $(THROUGHPUT_DIR)/run.log; \
+	  echo "throughput: FAIL"; \
+	  exit 1; \
+	fi
 
 # Post-lock symbol error rate at three SNR points, sixteen channels at once,
 # outside continuous integration. The same stimulus runs through the

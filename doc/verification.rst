@@ -100,6 +100,30 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
    * - ``sal_scheduler``
      - eligibility, rate credits, round robin, in-flight exclusion, the
        eligible-to-issue wait and the backlogged turnaround
+   * - ``sal_throughput``
+     - ingress, the front end and the scheduler together, with a stand-in
+       engine that pops the pair at the pick and retires the symbol 30
+       cycles later and a sink that takes every symbol, on rate mixes within
+       the admission rules drawn from a fixed seed. The first three mixes
+       are sixteen channels at 6 Msym/s, fifteen at 5.86 Msym/s with the
+       last at 8 Msym/s, and twelve at 8 Msym/s. The others are, in turn,
+       one channel at 8 Msym/s among fifteen at one lower rate, one to
+       eleven channels at 8 Msym/s with the rest at 0.5 Msym/s, sixteen
+       near-equal rates within 24 rate units of a common rate (some with
+       one channel at 8 Msym/s) whose arrivals drift in and out of phase,
+       and random rates on two to sixteen channels scaled to 70 to 100% of
+       what they can take under the cap. Each channel is paced at exactly
+       twice its rate and due samples are merged one per cycle in
+       round-robin order. The first arrival phase of a mix is in step,
+       so that channels of one rate present their samples in channel
+       order, and every further phase draws each channel's pacing phase
+       and the merge pointer. The partitions, AGC and timing loop are at
+       their reset values. Each run lasts 3,000 symbols of its fastest
+       channel after 4,000 cycles of start-up. No overflow or discard event
+       may occur, ``t2_count`` never exceeds 4, and over the measured span
+       each channel's partition may grow by at most 32 samples and its
+       served symbols must cover its arriving samples, two per symbol, to
+       within 32 samples. CI runs ten mixes at two phases each
    * - ``top_smoke``
      - two channels through ``sal_demod`` against the model
    * - ``top_mix16``
@@ -373,7 +397,7 @@ adds a row in its place.
 4 Long Runs
 ===========
 
-Five targets run the long acceptance sets outside continuous integration.
+Six targets run the long acceptance sets outside continuous integration.
 Every symbol of their top-level runs is checked against the model.
 
 .. list-table:: Long runs
@@ -392,6 +416,10 @@ Every symbol of their top-level runs is checked against the model.
        about 210,000 symbols per point after lock, and the SNR at SER 1e-3 by
        linear interpolation of log10(SER) against SNR between the two points
        that bracket it, for the RTL and the floating-point model alike
+   * - ``make throughput``
+     - the check of ``sal_throughput`` on 100 mixes from another seed at
+       four arrival phases each: the mixes and phases checked, the fullest
+       partition and the lowest ratio of served to arriving symbols
    * - ``make paper``
      - the paper-mode flags of *Salerno-DEMOD Per-Channel Algorithm*, section
        9.2, by one-step comparison on every symbol of ``top_paper`` after the
