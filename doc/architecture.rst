@@ -307,7 +307,10 @@ records the channels charged since it became eligible, and those channels are
 not picked while it stays eligible. The channel that has waited longest is
 never held back this way, so a slot is never left empty while a channel is
 eligible, and the bound of one pass-over per other channel and 53 cycles
-holds as before.
+holds as before. The unit test ``sal_throughput`` runs ingress, the front
+end and the scheduler on random mixes within the admission rules, in step
+and at random arrival phases, and checks that no partition overflows or
+builds up a backlog while the phases walk.
 
 6 Context Manager
 =================

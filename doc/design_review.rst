@@ -386,6 +386,8 @@ the README.
        wait bound stands.
      - ``top_in_phase16``, ``top_search_backlog``, ``sal_scheduler`` and
        ``sal_frontend`` (a fast channel among in-step arrivals),
+       ``sal_throughput`` and ``make throughput`` (random mixes within the
+       admission rules, in step and at random arrival phases),
        ``make formal``
    * - 37
      - An ``AUTO_GAIN1`` channel that locked on its seed symbol took the seed

@@ -123,7 +123,9 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        may occur, ``t2_count`` never exceeds 4, and over the measured span
        each channel's partition may grow by at most 32 samples and its
        served symbols must cover its arriving samples, two per symbol, to
-       within 32 samples. CI runs ten mixes at two phases each
+       within 32 samples. CI runs ten mixes at two phases each. On the
+       front end and scheduler before the backlog priority, the in-step run
+       of the second mix overflows the partition of its 8 Msym/s channel
    * - ``top_smoke``
      - two channels through ``sal_demod`` against the model
    * - ``top_mix16``
