@@ -121,10 +121,14 @@ class Config:
     # and 0 drops them. search_hold 1 holds the taps at the centre spike while
     # searching, and search_freeze 1 freezes the loop and skips the lock
     # detector while searching, then seeds the integrator whether locked or
-    # not, as the plan had it.
+    # not, as the plan had it. search_entries sets the capture length in
+    # D-symbol entries and the FFT size (a power of two), and search_latency
+    # the symbols from the end of the capture to the seed.
     ring_weight:     int   = 1
     search_hold:     int   = 0
     search_freeze:   int   = 0
+    search_entries:  int   = SEARCH_N
+    search_latency:  int   = SEARCH_L
 
     def registers(self):
         return {
@@ -420,8 +424,13 @@ RING_SIGN = {code: ring_signs(code) for code in CONSTELLATIONS}
 def search_ages(cfg):
     """Ages of the first and last captured symbols and of the seed symbol."""
     first = cfg.search_start
-    last = first + SEARCH_N * SEARCH_D - 1
-    return first, last, last + SEARCH_L
+    last = first + cfg.search_entries * SEARCH_D - 1
+    seed = last + cfg.search_latency
+
+    # The age saturates, so a later seed would never be reached
+    if seed >= AGE_MAX:
+        raise ValueError(f"seed age {seed} is beyond the age range ({AGE_MAX})")
+    return first, last, seed
 
 
 def searches(cfg):
@@ -453,7 +462,7 @@ class Capture:
         self.dead_zone = ring and cfg.ring_weight == 2
         self.shift = cfg.capture_shift
         self.total = 0j
-        self.entries = np.zeros(SEARCH_N, dtype=complex)
+        self.entries = np.zeros(cfg.search_entries, dtype=complex)
 
     def add(self, z, index):
         self.total += ring_fourth_power(z, self.qam, self.signs, self.dead_zone)
@@ -468,20 +477,22 @@ class Capture:
     def peak(self):
         """Signed peak bin (the smaller index of equal powers) and its margin
         in dB over the largest power outside the guard bins."""
-        spectrum = np.fft.fft(self.entries) / SEARCH_N
+        size = len(self.entries)
+        spectrum = np.fft.fft(self.entries) / size
         power = np.abs(spectrum) ** 2
-        signed = np.roll(power, SEARCH_N // 2)
-        best = int(np.argmax(signed)) - SEARCH_N // 2
-        distance = np.abs((np.arange(SEARCH_N) - best + SEARCH_N // 2) % SEARCH_N - SEARCH_N // 2)
+        signed = np.roll(power, size // 2)
+        best = int(np.argmax(signed)) - size // 2
+        distance = np.abs((np.arange(size) - best + size // 2) % size - size // 2)
         rest = power[distance > SEARCH_GUARD].max()
-        peak = power[best % SEARCH_N]
+        peak = power[best % size]
         margin = 10.0 * math.log10(peak / rest) if rest > 0 and peak > 0 else float("inf")
         return best, margin
 
 
-def seed_angle(bin_index):
-    """Per-symbol phase step of a peak bin, wrap24(bin * 2^12) in radians."""
-    return math.remainder(bin_index * TWO_PI / (4 * SEARCH_N * SEARCH_D), TWO_PI)
+def seed_angle(bin_index, entries=SEARCH_N):
+    """Per-symbol phase step of a peak bin in radians, wrap24(bin * 2^12) at
+    the specified capture size."""
+    return math.remainder(bin_index * TWO_PI / (4 * entries * SEARCH_D), TWO_PI)
 
 
 # ============================================================================
@@ -744,8 +755,8 @@ def run_channel(t2, cfg, force=None):
                 found = capture.peak()
         if searching and cfg.search_freeze:
             if st.age == seed_age:
-                integ = seed_angle(found[0])
-                search_log.append({"capture_end": k - SEARCH_L, "seed_symbol": k,
+                integ = seed_angle(found[0], cfg.search_entries)
+                search_log.append({"capture_end": k - cfg.search_latency, "seed_symbol": k,
                                    "bin": found[0], "margin_db": found[1], "applied": True})
             st.age = min(st.age + 1, AGE_MAX)
             declare = lock_now = False
@@ -754,11 +765,11 @@ def run_channel(t2, cfg, force=None):
             inc = integ if cfg.loop_mode == LOOP_AUTO_GAIN1 else 0.0
             theta, integ = phase_loop(theta, integ, eps, pi_form, kp, ki, inc)
             if searching and st.age == seed_age:
-                search_log.append({"capture_end": k - SEARCH_L, "seed_symbol": k,
+                search_log.append({"capture_end": k - cfg.search_latency, "seed_symbol": k,
                                    "bin": found[0], "margin_db": found[1],
                                    "applied": not st.locked})
                 if not st.locked:
-                    integ = seed_angle(found[0])
+                    integ = seed_angle(found[0], cfg.search_entries)
             # AUTO_GAIN1 in gain-one form takes every window mean into its
             # increment, except on the symbol that applies the seed
             window_add = (cfg.loop_mode == LOOP_AUTO_GAIN1 and not pi_form
