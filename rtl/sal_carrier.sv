@@ -642,8 +642,13 @@ module sal_carrier
     end
   end
 
+  if (SLOT_CYCLES < 2 || SLOT_CYCLES > RETIRE_LATENCY) begin : g_spacing_check
+    $error("sal_carrier: slot spacing %0d outside the slot history", SLOT_CYCLES);
+  end
+
   slot_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) slot.valid |=> !slot.valid ##1 !slot.valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot.valid |-> slot_history[SLOT_CYCLES-1:1] == '0);
 
   retire_after_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -680,8 +685,114 @@ module sal_carrier
                    stage_valid[UPDATE_STAGE] && update_header.seed_symbol
                    |-> seed_entry.valid && seed_entry.epoch == update_header.epoch);
 
+  // The 10-bit epoch of seed_in_time meets a stale entry again after 1,024
+  // initializations. The checks below follow every channel's epoch in 32
+  // bits, from the steps of its slots, and give the table entry the wide
+  // epoch of the request it answers. A result equal to the entry it replaces
+  // is not seen as a write and fails seed_current_beyond_wrap, which takes
+  // 1,024 initializations of one channel without a seed and the same bin.
+  localparam int unsigned WIDE_EPOCH_W = 32;
+
+  typedef logic [WIDE_EPOCH_W-1:0] wide_epoch_t;
+
+  // Latest wide epoch with the given low bits, at or below the reference
+  function automatic wide_epoch_t widen_epoch(input wide_epoch_t reference, input epoch_t epoch);
+    return reference - WIDE_EPOCH_W'(epoch_t'(reference[EPOCH_W-1:0] - epoch));
+  endfunction
+
+  wide_epoch_t [NUM_CHANNELS-1:0] wide_epoch_q;
+  logic        [NUM_CHANNELS-1:0] epoch_seen_q;
+  wide_epoch_t [NUM_CHANNELS-1:0] request_epoch;
+  wide_epoch_t [NUM_CHANNELS-1:0] request_epoch_q;
+  logic        [NUM_CHANNELS-1:0] request_made;
+  logic        [NUM_CHANNELS-1:0] request_made_q;
+  seed_entry_t [NUM_CHANNELS-1:0] entry_q;
+  wide_epoch_t [NUM_CHANNELS-1:0] entry_epoch;
+  wide_epoch_t [NUM_CHANNELS-1:0] entry_epoch_q;
+  logic        [NUM_CHANNELS-1:0] entry_known;
+  logic        [NUM_CHANNELS-1:0] entry_known_q;
+  wide_epoch_t                    slot_wide_epoch;
+  wide_epoch_t                    update_wide_epoch;
+
+  assign slot_wide_epoch = epoch_seen_q[slot.channel] ? widen_epoch(
+      wide_epoch_q[slot.channel], slot.epoch - 1'b1
+  ) + 1'b1 : WIDE_EPOCH_W'(slot.epoch);
+  assign update_wide_epoch = widen_epoch(wide_epoch_q[update_header.channel], update_header.epoch);
+
+  // The request's slot is the channel's latest, so its epoch is read
+  // against the channel's wide epoch. A changed entry answers the latest
+  // request when its epoch matches, and no other.
+  always_comb begin
+    request_epoch = request_epoch_q;
+    request_made  = request_made_q;
+    if (capture_wr.valid && capture_wr.last) begin
+      request_epoch[capture_wr.channel] =
+          widen_epoch(wide_epoch_q[capture_wr.channel], capture_wr.epoch);
+      request_made[capture_wr.channel] = 1'b1;
+    end
+
+    entry_epoch = entry_epoch_q;
+    entry_known = entry_known_q;
+    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (seed_table[channel] != entry_q[channel]) begin
+        entry_epoch[channel] = request_epoch[channel];
+        entry_known[channel] = seed_table[channel].valid && request_made[channel]
+            && seed_table[channel].epoch == request_epoch[channel][EPOCH_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_epoch_q    <= '0;
+      epoch_seen_q    <= '0;
+      request_epoch_q <= '0;
+      request_made_q  <= '0;
+      entry_q         <= '0;
+      entry_epoch_q   <= '0;
+      entry_known_q   <= '0;
+    end else begin
+      if (slot.valid) begin
+        wide_epoch_q[slot.channel] <= slot_wide_epoch;
+        epoch_seen_q[slot.channel] <= 1'b1;
+      end
+      request_epoch_q <= request_epoch;
+      request_made_q  <= request_made;
+      entry_q         <= seed_table;
+      entry_epoch_q   <= entry_epoch;
+      entry_known_q   <= entry_known;
+    end
+  end
+
+  epoch_steps_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot.valid && epoch_seen_q[slot.channel]
+                   |-> slot_wide_epoch - wide_epoch_q[slot.channel] <= WIDE_EPOCH_W'(1));
+
+  seed_current_beyond_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[UPDATE_STAGE] && update_header.seed_symbol
+                   |-> entry_known[update_header.channel]
+                   && entry_epoch[update_header.channel] == update_wide_epoch);
+
   capture_with_retire :
   assert property (@(posedge clk) disable iff (!rst_n) capture_wr.valid |-> retire.valid);
+
+  // Initialization clears the loop, and only the symbol at A_SEED of a
+  // searching mode reads the seed
+  localparam int unsigned SEED_AGE_OFFSET = SEARCH_SYMBOLS - 1 + SEED_LATENCY;
+
+  initial_loop_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot.valid && slot.ctl.init != INIT_NONE
+                   |-> slot.state.theta == '0 && slot.state.integ == '0);
+
+  seed_symbol_at_seed_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot.valid
+                   |-> header_in.seed_symbol == (cfg.glb.search_en
+                       && (slot_mode == LOOP_AUTO || slot_mode == LOOP_AUTO_GAIN1)
+                       && 32'(slot.state.age) == 32'(cfg.glb.search_start) + SEED_AGE_OFFSET));
 
   // Lock detector output against the state at slot start. The lock seed is
   // the window's eps sum times four.
@@ -768,6 +879,11 @@ module sal_carrier
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] && retire_header.loop_mode == LOOP_AUTO
                    && !check_seed_applied
+                   |-> next_state.integ == integ_expected);
+
+  pi_loop_keeps_integrator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid[RETIRE_STAGE] && retire_header.pi_mode && !check_seed_applied
                    |-> next_state.integ == integ_expected);
 
   gain_one_keeps_integrator :

@@ -648,6 +648,73 @@ module sal_freq_search
   one_request_per_channel :
   assert property (@(posedge clk) disable iff (!rst_n) request_push |-> !request_duplicate);
 
+  // Capture words of a channel arrive in order from word 0, and a capture
+  // starts again at word 0 only after an initialization, which the step of
+  // the channel's epoch shows.
+  typedef logic [CAPTURE_WORD_IDX_W-1:0] word_index_t;
+
+  epoch_t      [NUM_CHANNELS-1:0] epoch_q;
+  logic                           epoch_primed_q;
+  logic        [NUM_CHANNELS-1:0] epoch_stepped;
+  logic                           epoch_misstep;
+  logic        [NUM_CHANNELS-1:0] initialized_q;
+  word_index_t [NUM_CHANNELS-1:0] word_expected_q;
+  epoch_t      [NUM_CHANNELS-1:0] capture_epoch_q;
+  logic                           capture_continues;
+  logic                           capture_starts;
+
+  // The copy of the epochs is taken one cycle after reset, because a reset
+  // may change them without a clock edge.
+  always_ff @(posedge clk) begin
+    epoch_q <= search_epoch;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_primed_q <= 1'b0;
+    end else begin
+      epoch_primed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    epoch_misstep = 1'b0;
+    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      epoch_stepped[channel] = epoch_primed_q && search_epoch[channel] != epoch_q[channel];
+      if (epoch_stepped[channel] && search_epoch[channel] != epoch_q[channel] + 1'b1) begin
+        epoch_misstep = 1'b1;
+      end
+    end
+  end
+
+  // A step in the cycle of a write counts towards the next capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      initialized_q   <= '0;
+      word_expected_q <= '0;
+      capture_epoch_q <= '0;
+    end else begin
+      initialized_q <= initialized_q | epoch_stepped;
+      if (capture_wr.valid) begin
+        initialized_q[capture_wr.channel]   <= epoch_stepped[capture_wr.channel];
+        word_expected_q[capture_wr.channel] <= capture_wr.word + 1'b1;
+        capture_epoch_q[capture_wr.channel] <= capture_wr.epoch;
+      end
+    end
+  end
+
+  assign capture_continues = capture_wr.word == word_expected_q[capture_wr.channel]
+                             && capture_wr.word != '0 && !initialized_q[capture_wr.channel]
+                             && capture_wr.epoch == capture_epoch_q[capture_wr.channel];
+  assign capture_starts = capture_wr.word == '0 && initialized_q[capture_wr.channel];
+
+  epoch_steps_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !epoch_misstep);
+
+  capture_words_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture_wr.valid |-> capture_continues || capture_starts);
+
   last_with_last_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture_wr.valid && capture_wr.last |-> capture_wr.word == LAST_WORD);

@@ -122,6 +122,7 @@ module sal_lock_detector
 
   sal_phase_loop u_phase_loop (
       .clk       (clk),
+      .rst_n     (rst_n),
       .eps       (eps),
       .pi_mode   (pi_mode),
       .increment (increment),
