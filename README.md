@@ -109,6 +109,7 @@ Outside continuous integration:
 |---|---|
 | `make acquire` | the acquisition set and its two extra seed sets, sixteen channels each, lock times, every symbol checked |
 | `make ser` | post-lock SER at 15, 16 and 17 dB, sixteen channels at once |
+| `make throughput` | the random admissible-mix check of `sal_throughput` on 100 mixes at four arrival phases each |
 | `make paper`, `make edge`, `make qam` | paper-mode flags against the floating-point model one symbol at a time, the capture edge at 8 Msym/s in ACQ, AUTO and AUTO_GAIN1, the other-constellation set with its lock budgets |
 | `make synth` | full-size synthesis and pre-placement timing on ASAP7 |
 | `make pnr SAL_UNIT=unit` | layout of the block or one unit with the stock OpenROAD flow, at the reduced size of `syn/config.mk` where one is set (`SAL_PARAMS=` gives the full size) |
@@ -129,6 +130,8 @@ design with the frequency search unless the row says otherwise.
 | Constrained-random scenarios, every symbol checked | six seeds | six of six | `make test` (`top_random_1` to `_6`) |
 | Per-channel turnaround, backlogged 8 Msym/s channel | at most 36 cycles | 33 cycles | `make test` (`sal_scheduler`, `top_smoke`) |
 | 8 Msym/s channel among fifteen 5.86 Msym/s channels whose samples arrive in step, in channel order (95.9 Msym/s) | no overflow, every symbol | no overflow, 23,999 symbols equal to the model; scheduler model 36.81 cycles a symbol for the fast channel (41.7 needed), front end one pass every 16.00 cycles (20.83 needed) | `make test` (`top_in_phase16`, `sal_scheduler`, `sal_frontend`) |
+| Random rate mixes within the admission rules through ingress, front end and scheduler, in step and at random arrival phases | no overflow, no backlog | 20 of 20 runs (ten mixes, two phases) | `make test` (`sal_throughput`) |
+| The same on 100 mixes from another seed at four phases each | no overflow, no backlog | 400 of 400 runs, 53.9 million cycles; fullest partition 3 of 128 samples, lowest ratio of served to arriving symbols 0.9947 | `make throughput` |
 | Eligible-to-slot-start wait, sixteen channels eligible at once | at most 64 cycles | 51 cycles (`sal_scheduler`); 44 cycles in `top_mix16` | `make test` (`sal_scheduler`, `top_mix16`) |
 | Six-tap equalizer of the layout flow against the full engine with the other taps held at zero | every response and write-back | 40,000 responses and 120,000 write-backs | `make test` (`sal_eq_reduced`) |
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
@@ -196,7 +199,16 @@ frequency search and are released as they stand, with their best figures.
   beside a normal acquisition and seeds only a channel still unlocked at its
   seed symbol, with the plain fourth power. Its capture of 1,024 symbols is
   still too short on this channel: even on ideal on-time samples only 27 of
-  the 48 peaks fall within one bin of the true offset.
+  the 48 peaks fall within one bin of the true offset. The line of the
+  fourth power of 32-QAM stands about 11 dB over the mean noise bin after
+  1,024 symbols, while the largest of the other bins is typically 8 dB over
+  it, and the echoes, the four-symbol sums and half-bin offsets take the
+  rest. On the floating-point model a capture of 2,048 symbols (512
+  entries, a 512-point FFT, `L` estimated at 1,536) puts 43 of the 48 peaks
+  within one bin and locks 48 of 48 within 6,500 symbols, the latest at
+  5,887 (`sal_float_model.py --set search_entries=512
+  search_latency=1536`). It doubles the capture RAM and adds an FFT stage
+  and a bin bit, and is not in the RTL.
 - The search and the gain-one lock are not symmetric in the sign of the
   offset, on the RTL and on both models. At +130 kHz the search peaks at
   bins such as 45, 27, -101, 31, -21 and 18 where about +107 is expected,
@@ -204,11 +216,17 @@ frequency search and are released as they stand, with their best figures.
   the search off, AUTO_GAIN1 64-QAM at 80 to 131 kHz first locked within
   2,700 symbols on 27 of 31 positive offsets against 26 of 112 negative
   ones. The cause is not established.
-- After a full initialization (enable or reset) the search's peak can be
-  far from the offset: in `top_search_stale` channels 0, 1, 2 and 11 got
-  bins 122, 116, 98 and 90 against about 70, -70, 42 and 70, while every
-  reacquire in the same run found its bin within one. The cause is not
-  established.
+- In `top_search_stale` the searches after a full initialization (enable
+  or reset) of channels 0, 1, 2 and 11 peaked at bins 122, 116, 98 and 90
+  against about 70, -70, 42 and 70, while every reacquire in the run found
+  its bin within one. On the floating-point model this is the weak capture
+  above, not the initialization: over sixteen channels and thirteen
+  capture windows, 135 of 208 peaks fall within one bin after a full
+  initialization and 140 of 208 after a reacquire (`sal_float_model.py`).
+  A later `SEARCH_START` (512, 768 or 1,023) does not change the count on
+  the acquisition sets beyond its spread, and neither did a front end
+  warmed up for 4,000 symbols in a study copy of the model outside the
+  repository.
 - A wrong seed can undo a good lock. The seed replaces the integrator of a
   channel that has not locked before its seed symbol, even when its own
   loop already holds the offset or it locks on that symbol. In
@@ -274,18 +292,20 @@ frequency search and are released as they stand, with their best figures.
   review finding 36). That every mix within the admission rules is served
   at every arrival phase without overflow is argued in the architecture
   specification and checked on one in-step mix at the top level, on the
-  unit tests' in-step cases and on a slot model of about 40 mixes outside
-  the repository; it is not proved. The scheduler's check that no channel
+  unit tests' in-step cases and on 420 runs of random admissible mixes at
+  random arrival phases (`sal_throughput`, `make throughput`), with a
+  stand-in engine at the specified latency, exact pacing and a sink that
+  never holds back; it is not proved. The scheduler's check that no channel
   is overtaken twice now restates the design's own blocking logic in
   simulation, so only the `make formal` proof checks it independently.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
 - SER 1e-3 falls at 16.3 dB Eb/N0 in RTL and 16.2 dB on the floating-point
   model, against the documents' 15 dB (`make ser`).
-- Assertion gaps: the carrier's check that the seed entry is current at the
-  seed symbol cannot see a stale entry after the 10-bit epoch wraps (1,024
-  initializations), the order of capture words is checked only in the unit
-  test of `sal_freq_search`, and `sal_phase_loop` has no assertions.
+- The carrier's check that the seed entry answers the channel's latest
+  request follows each epoch in 32 bits and sees a new entry by its change.
+  A result equal to the entry it replaces, after 1,024 initializations of
+  one channel without a seed written, would fail it falsely.
 - Layouts: five of the ten units are laid out (scheduler, egress, ingress
   and the frequency search at full size, the equalizer at six taps). The
   context at full size (51,351 cells, fifteen macros placed by hand) passed
