@@ -27,6 +27,11 @@ and the symbols file ends at switch_symbol. A constellation order sends that
 constellation from then on, scaled to the same mean power, and the symbols
 file continues with its level indices.
 
+With conjugate set, the channel is the complex conjugate of the one that its
+other keys describe: symbols, echo gains, carrier offset, start phase and
+noise are all mirrored, and the symbols file holds the mirrored Q indices.
+A channel and its conjugate with the same seed are an exact mirror pair.
+
 cfg1, cfg2 and front are the channel's CFG1, CFG2 and FRONT words, the reset
 values unless given. The testbench programs them and the floating-point model
 reads them from the header.
@@ -82,6 +87,7 @@ OPTIONAL_KEYS = {
     "matched_filter": True,
     "switch_symbol":  None,
     "switch_to":      None,
+    "conjugate":      False,
     "cfg1":           CFG1_RESET,
     "cfg2":           CFG2_RESET,
     "front":          FRONT_RESET,
@@ -198,6 +204,14 @@ def es_n0_db(config):
 
 def synthesize(config):
     """Return symbol indices, noiseless and noisy complex samples of a channel."""
+    indices, clean, noisy = transmit(config)
+    if not config["conjugate"]:
+        return indices, clean, noisy
+    return mirror_indices(indices, config), np.conj(clean), np.conj(noisy)
+
+
+def transmit(config):
+    """Symbol indices, noiseless and noisy samples as the keys describe them."""
     order = config["constellation"]
     num_samples = SAMPLES_PER_SYMBOL * config["num_symbols"]
 
@@ -255,6 +269,16 @@ def synthesize(config):
         extra = rng.standard_normal((2, num_samples - first)) * np.sqrt(signal_power / 2)
         noisy[first:] += extra[0] + 1j * extra[1]
     return kept, clean, noisy
+
+
+def mirror_indices(indices, config):
+    """Level indices of the conjugate symbols, n to L-1-n on the Q axis."""
+    levels = np.full(len(indices), LEVELS[config["constellation"]])
+    if config["switch_symbol"] is not None and config["switch_to"] != "noise":
+        levels[config["switch_symbol"]:] = LEVELS[config["switch_to"]]
+    mirrored = indices.copy()
+    mirrored[:, 1] = levels - 1 - indices[:, 1]
+    return mirrored
 
 
 def matched_filter(samples, config):
@@ -328,6 +352,8 @@ def load_case(path):
             raise ValueError(f"channel {config['channel']} out of range")
         if config["num_symbols"] <= 0 or config["rms"] <= 0:
             raise ValueError(f"channel {config['channel']}: num_symbols and rms must be positive")
+        if not isinstance(config["conjugate"], bool):
+            raise ValueError(f"channel {config['channel']}: conjugate must be true or false")
         for key in REGISTER_KEYS:
             word = config[key]
             if isinstance(word, bool) or not isinstance(word, int) or not 0 <= word <= WORD_MAX:
