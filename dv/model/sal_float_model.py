@@ -49,6 +49,8 @@ PWR_HIST_DEPTH = 4
 AGE_MAX        = 4095
 AGC_COUNT_MAX  = 4095
 TRIAL_ANGLE    = math.radians(18.0)
+CORDIC_SHIFT   = 4096.0
+ZERO_ANGLE     = 14587.0
 
 LOOP_ACQ        = 0
 LOOP_TRK        = 1
@@ -125,6 +127,12 @@ class Config:
     ring_weight:     int   = 1
     search_hold:     int   = 0
     search_freeze:   int   = 0
+
+    # Model-only detector variant. zero_angle 1 gives a detector input that
+    # the bit-exact detector shifts to zero (the empty delay line after a full
+    # initialization) the angle its vectoring CORDIC then settles on, 14587,
+    # where the default gives it no angle.
+    zero_angle:      int   = 0
 
     def registers(self):
         return {
@@ -369,6 +377,12 @@ def arcsine_detector(zd, decision):
     if magnitude == 0.0:
         return 0.0
     return math.asin(max(min(u.imag / magnitude, 1.0), -1.0)) * ANGLE16 / TWO_PI
+
+
+def detector_input_zero(zd, decision):
+    """Whether the bit-exact detector's shifted CORDIC input is zero."""
+    u = zd * decision.conjugate()
+    return 0.0 <= u.real < CORDIC_SHIFT and 0.0 <= u.imag < CORDIC_SHIFT
 
 
 def phase_loop(theta, integ, eps, pi_form, kp, ki, inc=0.0):
@@ -734,6 +748,8 @@ def run_channel(t2, cfg, force=None):
         pend_flags = int(flag_i) + int(flag_q)
         pend_mu = cfg.mu_trk if st.locked else cfg.mu_acq
         eps = arcsine_detector(zd, decision)
+        if cfg.zero_angle and detector_input_zero(zd, decision):
+            eps = ZERO_ANGLE
 
         # Capture while searching, and the seed at its age, which replaces
         # the loop's integrator ahead of the lock detector when unlocked
