@@ -197,13 +197,27 @@ frequency search and are released as they stand, with their best figures.
   seed symbol, with the plain fourth power. Its capture of 1,024 symbols is
   still too short on this channel: even on ideal on-time samples only 27 of
   the 48 peaks fall within one bin of the true offset.
-- The search and the gain-one lock are not symmetric in the sign of the
-  offset, on the RTL and on both models. At +130 kHz the search peaks at
-  bins such as 45, 27, -101, 31, -21 and 18 where about +107 is expected,
-  while the echo-free -130 kHz channels find -107. On the Python model with
-  the search off, AUTO_GAIN1 64-QAM at 80 to 131 kHz first locked within
-  2,700 symbols on 27 of 31 positive offsets against 26 of 112 negative
-  ones. The cause is not established.
+- Acquisition after a full initialization favours positive offsets in the
+  bit-exact model, which the RTL matches symbol for symbol, because the
+  detector of the algorithm specification, section 4.5, gives a zero input
+  the angle 14,587 (80.1 degrees) instead of zero. The delay line is empty
+  after a full initialization, so the first `ref_tap / 2 + 1` symbols (four
+  at the reset reference tap 7) have a zero equalizer output. They raise the mean eps of the first window by 912, and
+  at symbol 63 AUTO_GAIN1 adds 5.0 degrees a symbol (69.6 kHz at
+  5 Msym/s) to its increment, while AUTO's integrator takes 2.5 degrees
+  (34.8 kHz) from the same four symbols. A reacquire keeps the delay line
+  and is not affected. On 24 exact mirror pairs of echo-free 32-QAM at
+  22 dB, 80 to 131 kHz, with the search off, the positive offset of the
+  bit-exact model locked first in 20 pairs and the negative in 1
+  (AUTO_GAIN1), and 21 against 1 in AUTO. With eps forced to zero for a
+  zero input the counts are 4 against 4 and 7 against 5. The
+  floating-point model gives a zero input no angle, and it is mirror
+  symmetric except for the two's complement limits of its clamps. The
+  search itself does not depend on the sign. At +-130 kHz on 32-QAM it
+  finds the bin within one on 2 to 10 of 24 runs of either sign on every
+  model, and on 138 and 133 of 400 sets of ideal noiseless on-time
+  symbols, because the line falls half a bin off the grid and the
+  four-symbol entries attenuate it at that rate.
 - After a full initialization (enable or reset) the search's peak can be
   far from the offset: in `top_search_stale` channels 0, 1, 2 and 11 got
   bins 122, 116, 98 and 90 against about 70, -70, 42 and 70, while every
