@@ -168,7 +168,7 @@ design with the frequency search unless the row says otherwise.
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +805.1 ps, no failing endpoint (APB address to read data); scheduler +1,338.0 ps, front end +952.5 ps | `make synth` |
 | Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 545,568 cells, 81,637.7 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of the present design and on the one before the backlog priority | `make netlist-x` |
-| Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of the design before the backlog priority | `make netlist-test` |
+| Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of the present RTL and on the one before the backlog priority | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; all five with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search` |
 
 ## Release Notes
@@ -332,12 +332,12 @@ frequency search and are released as they stand, with their best figures.
   out, because one layout runs at a time on this machine and each takes one
   to two hours. The frequency search was laid out from the RTL before its
   request queue's storage was declared packed, which holds the same flops.
-- `make netlist-test` ran on the netlist of the design before the backlog
-  priority of the front end and the scheduler, with every output beat
-  checked for unknown bits, and passed; `make netlist-x` passed on that
-  netlist and on the present one. An earlier `make netlist-test` on an older netlist reported one
-  output beat with unknown bits and then lost its place in that channel;
-  that run is not explained, and it has not recurred.
+- `make netlist-test` passed on the netlist of the present RTL and on the
+  one before the backlog priority, with every output beat checked for
+  unknown bits, and `make netlist-x` passed on both. An earlier
+  `make netlist-test` on an older netlist reported one output beat with
+  unknown bits and then lost its place in that channel; that run is not
+  explained, and it has not recurred in the two runs since.
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
 - The model check runs on seed 1, which reaches every cover point of the
