@@ -316,6 +316,18 @@ frequency search and are released as they stand, with their best figures.
   to one) is checked by the model check and the engine test only.
 - SER 1e-3 falls at 16.3 dB Eb/N0 in RTL and 16.2 dB on the floating-point
   model, against the documents' 15 dB (`make ser`).
+- Some pipeline stages hold more than the house rule of one multiplier or
+  two adds of up to 24 bits: the detector's first cycle (a 34-bit
+  three-operand negation, the half-turn select and the first rotation),
+  the front end's timing-loop stages 12 and 13 (two 36-bit adds, and two
+  26-bit adds before a 42-bit shift), the carrier's 33-bit sum with its
+  rounding, the 34-bit rounding of the stop-and-go and trial-slicer
+  errors, the lock detector's 36-bit subtract, shift and 26-bit add, the
+  equalizer's 37-bit three-operand add, and the capture's add, rounding
+  and clamp. The APB read data is a multiplexer from the address to
+  `prdata` without a register. `make synth` meets 333 MHz on all of them
+  before placement (+805.1 ps worst, on the APB read), and the front end
+  has not been laid out at its full pipeline with these stages.
 - The carrier's check that the seed entry answers the channel's latest
   request follows each epoch in 32 bits and sees a new entry by its change.
   A result equal to the entry it replaces, after 1,024 initializations of
