@@ -95,15 +95,27 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # register-file macros included. The block is sized from its cell area. A
 # reduced unit is looked up by its flow variant and otherwise gets the
 # utilization below.
-SAL_DIE_SIDE_sal_scheduler = 72
-SAL_DIE_SIDE_sal_egress    = 72
-SAL_DIE_SIDE_sal_ingress   = 100
-SAL_DIE_SIDE_sal_context   = 130
-SAL_DIE_SIDE_sal_frontend  = 140
-SAL_DIE_SIDE_sal_control   = 140
-SAL_DIE_SIDE_sal_carrier   = 140
-SAL_DIE_SIDE_sal_equalizer = 245
-SAL_DIE_SIDE_sal_freq_search = 120
+SAL_DIE_SIDE_sal_scheduler      = 72
+SAL_DIE_SIDE_sal_egress         = 72
+SAL_DIE_SIDE_sal_ingress        = 100
+SAL_DIE_SIDE_sal_context        = 130
+SAL_DIE_SIDE_sal_frontend       = 140
+SAL_DIE_SIDE_sal_control        = 128
+SAL_DIE_SIDE_sal_carrier        = 140
+SAL_DIE_SIDE_sal_equalizer      = 245
+SAL_DIE_SIDE_sal_freq_search    = 120
+
+# The control has no size parameters, so it is laid out at full size, 59,586
+# cells after synthesis, although that is past the 40,000 of a reduced unit.
+# The carrier's largest sub-modules are laid out one at a time at full size.
+# The lock detector's side is set by its 1,548 pins, of which 1,138 carry the
+# channel state in and out.
+SAL_DIE_SIDE_sal_phasor         = 42
+SAL_DIE_SIDE_sal_detector       = 58
+SAL_DIE_SIDE_sal_lock_detector  = 59
+SAL_DIE_SIDE_sal_search_capture = 63
+SAL_DIE_SIDE_sal_stop_and_go    = 66
+SAL_DIE_SIDE_sal_trial_slicer   = 83
 
 SAL_DIE_SIDE_sal_equalizer_NUM_TAPS_6_ROW_TAPS_2 = 88
 
