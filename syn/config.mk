@@ -101,14 +101,15 @@ SAL_DIE_SIDE_sal_ingress        = 100
 SAL_DIE_SIDE_sal_context        = 130
 SAL_DIE_SIDE_sal_frontend       = 140
 SAL_DIE_SIDE_sal_control        = 128
-SAL_DIE_SIDE_sal_carrier        = 140
+SAL_DIE_SIDE_sal_carrier        = 180
 SAL_DIE_SIDE_sal_equalizer      = 245
 SAL_DIE_SIDE_sal_freq_search    = 120
 
-# The control has no size parameters, so it is laid out at full size, 59,586
-# cells after synthesis, although that is past the 40,000 of a reduced unit.
-# The carrier's largest sub-modules are laid out one at a time at full size.
-# The lock detector's side is set by its 1,548 pins, of which 1,138 carry the
+# The control has no size parameters, so it is laid out at full size (59,586
+# cells after synthesis) although that is past the 40,000 of a reduced unit.
+# The carrier synthesizes to 115,760 cells and has no size parameters either,
+# so its largest sub-modules are laid out one at a time at full size. The
+# lock detector's side is set by its 1,548 pins, of which 1,138 carry the
 # channel state in and out.
 SAL_DIE_SIDE_sal_phasor         = 42
 SAL_DIE_SIDE_sal_detector       = 58
