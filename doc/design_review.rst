@@ -21,7 +21,7 @@ longer noise runs of the floating-point model. The frequency search was
 reviewed before its design work with the measured acquisition results in
 hand (findings 31 to 35), and that review also corrected the tests of
 findings 1 and 19. The top-level tests of the search found findings 36 and
-37. Each row below is a fault
+37, and a read of the admission RTL found finding 38. Each row below is a fault
 that the reviewers showed with a failing case, the fix now in the design and
 the test or run that covers it. A finding without a fix is a known issue of
 the README.
@@ -398,3 +398,17 @@ the README.
        on a declaring symbol and on the seed symbol, where the seed alone
        replaces the integrator.
      - ``top_seed_lock`` (six channels locking on their seed symbol)
+   * - 38
+     - A write that enabled several channels, one of them with an invalid
+       partition, was refused with ``PART_ERR`` for that channel and
+       ``ADMIT_ERR`` for every other requested channel, although those had
+       passed admission. A refused commit of several channels flagged every
+       requested channel in the same way.
+     - low
+     - The error bits of a refused write name only the channels that failed
+       a check of their own, or every requested channel when the sum exceeds
+       ``RATE_CAP``. A requested channel that passed every check is refused
+       with the write and sets no error bit.
+     - ``regs_admission`` and ``regs_partition`` (refusals of one channel
+       and of a whole write over the cap). A write of several channels with
+       one invalid partition has no test yet.

@@ -502,6 +502,15 @@ accepted or refused as a whole. Its admission sum replaces every requested
 channel's rate, its partitions must not overlap each other, and every check
 uses the state before the write.
 
+The error bits of a refused write name the channels that caused the refusal.
+A sum over ``RATE_CAP`` sets the ``ADMIT_ERR`` bit of every requested channel.
+Otherwise ``ADMIT_ERR`` is set for each requested channel whose rate is out of
+range or, in a commit, whose commit is already pending, and ``PART_ERR`` is
+set for each channel to be enabled whose rate passes and whose partition is
+invalid. A requested channel that passes every check of its own is refused
+with the write and sets no error bit. Its ``ENABLE`` or ``PENDING`` bit stays
+at zero.
+
 4.3 Enable, Reset and Reacquire
 -------------------------------
 
@@ -510,10 +519,11 @@ checked in the completion cycle: the shadow rate must pass admission (4.4), and
 the channel's partition must have a size of at least 16, lie within the sample
 RAM and not overlap the partition of any enabled channel. A refused enable
 leaves the bit at zero and sets ``ADMIT_ERR`` or ``PART_ERR`` bit ``c`` with
-the matching ``IRQ_STATUS`` bit, admission being checked first. An accepted
-enable copies the shadow set into the active set, starts accepting samples for
-the channel from the cycle after the completion cycle and requests a full
-initialization at the channel's next pick.
+the matching ``IRQ_STATUS`` bit, admission being checked first, unless the
+channel was refused only with another channel of the same write (4.2). An
+accepted enable copies the shadow set into the active set, starts accepting
+samples for the channel from the cycle after the completion cycle and requests
+a full initialization at the channel's next pick.
 
 Writing zero to an enabled channel's bit disables it. A disable performs the
 per-channel reset below and then stops accepting samples.

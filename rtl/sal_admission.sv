@@ -26,17 +26,13 @@ module sal_admission
   // --------------------------------------------------------------------------
   // Widths
   // --------------------------------------------------------------------------
-  localparam int unsigned PAIRS = NUM_CHANNELS / 2;
-  localparam int unsigned HALVES = 2;
-  localparam int unsigned PAIRS_PER_HALF = PAIRS / HALVES;
+  // The rate tree keeps at least three levels for its two register stages.
+  localparam int unsigned LEVELS = $clog2(NUM_CHANNELS) > 3 ? $clog2(NUM_CHANNELS) : 3;
+  localparam int unsigned LEAVES = 2 ** LEVELS;
 
   localparam int unsigned DELTA_W = RATE_W + 1;
-  localparam int unsigned DELTA_PAIR_W = DELTA_W + 1;
-  localparam int unsigned DELTA_HALF_W = DELTA_PAIR_W + 2;
-  localparam int unsigned DELTA_SUM_W = DELTA_HALF_W + 1;
-  localparam int unsigned RELEASE_PAIR_W = RATE_W + 1;
-  localparam int unsigned RELEASE_HALF_W = RELEASE_PAIR_W + 2;
-  localparam int unsigned RELEASE_SUM_W = RELEASE_HALF_W + 1;
+  localparam int unsigned DELTA_SUM_W = DELTA_W + LEVELS;
+  localparam int unsigned RELEASE_SUM_W = RATE_W + LEVELS;
   localparam int unsigned HEADROOM_W = RATE_SUM_W + 1;
   localparam int unsigned UPDATE_W = DELTA_SUM_W + 1;
 
@@ -67,14 +63,17 @@ module sal_admission
   end
 
   // --------------------------------------------------------------------------
-  // Rate changes, setup phase
+  // Rate changes
   // --------------------------------------------------------------------------
-  logic [NUM_CHANNELS-1:0][       DELTA_W-1:0] request_term;
-  logic [NUM_CHANNELS-1:0][        RATE_W-1:0] release_term;
-  logic [       PAIRS-1:0][  DELTA_PAIR_W-1:0] request_pair_q;
-  logic [       PAIRS-1:0][RELEASE_PAIR_W-1:0] release_pair_q;
+  // The first level is registered in the setup phase, the levels up to the
+  // last but one in the first access cycle, and the last level is added in
+  // the completion cycle.
+  logic [LEAVES-1:0][DELTA_W-1:0] request_term;
+  logic [LEAVES-1:0][ RATE_W-1:0] release_term;
 
   always_comb begin
+    request_term = '0;
+    release_term = '0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       logic [RATE_W-1:0] old_rate;
       old_rate = enabled[c] ? current_rate[c] : '0;
@@ -84,32 +83,45 @@ module sal_admission
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned p = 0; p < PAIRS; p++) begin
-      request_pair_q[p] <= DELTA_PAIR_W'(signed'(request_term[2*p]))
-          + DELTA_PAIR_W'(signed'(request_term[2*p+1]));
-      release_pair_q[p] <= RELEASE_PAIR_W'(release_term[2*p]) + RELEASE_PAIR_W'(release_term[2*p+1]);
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned NODES = LEAVES >> level;
+    localparam int unsigned REQUEST_W = DELTA_W + level;
+    localparam int unsigned RELEASE_W = RATE_W + level;
+
+    logic [NODES-1:0][REQUEST_W-1:0] request_add;
+    logic [NODES-1:0][RELEASE_W-1:0] release_add;
+    logic [NODES-1:0][REQUEST_W-1:0] request_node;
+    logic [NODES-1:0][RELEASE_W-1:0] release_node;
+
+    // Node sums
+    if (level == 1) begin : g_leaf
+      always_comb begin
+        for (int unsigned n = 0; n < NODES; n++) begin
+          request_add[n] = REQUEST_W'(signed'(request_term[2*n]))
+              + REQUEST_W'(signed'(request_term[2*n+1]));
+          release_add[n] = RELEASE_W'(release_term[2*n]) + RELEASE_W'(release_term[2*n+1]);
+        end
+      end
+    end else begin : g_inner
+      always_comb begin
+        for (int unsigned n = 0; n < NODES; n++) begin
+          request_add[n] = REQUEST_W'(signed'(g_level[level-1].request_node[2*n]))
+              + REQUEST_W'(signed'(g_level[level-1].request_node[2*n+1]));
+          release_add[n] = RELEASE_W'(g_level[level-1].release_node[2*n])
+              + RELEASE_W'(g_level[level-1].release_node[2*n+1]);
+        end
+      end
     end
-  end
 
-  // --------------------------------------------------------------------------
-  // Rate changes, first access cycle
-  // --------------------------------------------------------------------------
-  logic [HALVES-1:0][  DELTA_HALF_W-1:0] request_half_q;
-  logic [HALVES-1:0][RELEASE_HALF_W-1:0] release_half_q;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned h = 0; h < HALVES; h++) begin
-      request_half_q[h] <=
-          (DELTA_HALF_W'(signed'(request_pair_q[PAIRS_PER_HALF*h])) +
-           DELTA_HALF_W'(signed'(request_pair_q[PAIRS_PER_HALF*h+1]))) +
-          (DELTA_HALF_W'(signed'(request_pair_q[PAIRS_PER_HALF*h+2])) +
-           DELTA_HALF_W'(signed'(request_pair_q[PAIRS_PER_HALF*h+3])));
-      release_half_q[h] <=
-          (RELEASE_HALF_W'(release_pair_q[PAIRS_PER_HALF*h]) +
-           RELEASE_HALF_W'(release_pair_q[PAIRS_PER_HALF*h+1])) +
-          (RELEASE_HALF_W'(release_pair_q[PAIRS_PER_HALF*h+2]) +
-           RELEASE_HALF_W'(release_pair_q[PAIRS_PER_HALF*h+3]));
+    // Stage registers
+    if (level == 1 || level == LEVELS - 1) begin : g_stage
+      always_ff @(posedge clk) begin
+        request_node <= request_add;
+        release_node <= release_add;
+      end
+    end else begin : g_through
+      assign request_node = request_add;
+      assign release_node = release_add;
     end
   end
 
@@ -175,6 +187,7 @@ module sal_admission
   logic        [RELEASE_SUM_W-1:0] release_sum;
   logic                            sum_ok;
   logic        [ NUM_CHANNELS-1:0] rate_ok;
+  logic        [ NUM_CHANNELS-1:0] admit_ok;
   logic        [ NUM_CHANNELS-1:0] part_ok;
   logic        [ NUM_CHANNELS-1:0] enable_ok;
   logic        [ NUM_CHANNELS-1:0] commit_ok;
@@ -183,9 +196,8 @@ module sal_admission
   logic                            enable_pass;
   logic                            commit_pass;
 
-  assign request_sum = DELTA_SUM_W'(signed'(request_half_q[0]))
-      + DELTA_SUM_W'(signed'(request_half_q[1]));
-  assign release_sum = RELEASE_SUM_W'(release_half_q[0]) + RELEASE_SUM_W'(release_half_q[1]);
+  assign request_sum = g_level[LEVELS].request_node[0];
+  assign release_sum = g_level[LEVELS].release_node[0];
   assign sum_ok = DELTA_SUM_W'(request_sum) <= DELTA_SUM_W'(headroom_q);
 
   always_comb begin
@@ -197,13 +209,17 @@ module sal_admission
 
   // The requests of one write pass or fail together, so the sum needs no
   // second tree over the accepted subset.
-  assign enable_ok    = rate_ok & {NUM_CHANNELS{sum_ok}} & part_ok;
-  assign commit_ok    = rate_ok & {NUM_CHANNELS{sum_ok}} & ~pending;
+  assign admit_ok     = rate_ok & {NUM_CHANNELS{sum_ok}};
+  assign enable_ok    = admit_ok & part_ok;
+  assign commit_ok    = admit_ok & ~pending;
   assign enable_write = write_complete && enable_access;
   assign commit_write = write_complete && commit_access;
   assign enable_pass  = (requested & ~enable_ok) == '0;
   assign commit_pass  = (requested & ~commit_ok) == '0;
 
+  // A refused write flags only the channels that failed a check of their own
+  // or the sum. A requested channel that passed every check is refused with
+  // the write but sets no error bit, which tells software what to correct.
   always_comb begin
     enable_accept = '0;
     commit_accept = '0;
@@ -213,15 +229,15 @@ module sal_admission
       if (enable_pass) begin
         enable_accept = requested;
       end else begin
-        part_refused  = requested & rate_ok & {NUM_CHANNELS{sum_ok}} & ~part_ok;
-        admit_refused = requested & ~part_refused;
+        admit_refused = requested & ~admit_ok;
+        part_refused  = requested & admit_ok & ~part_ok;
       end
     end
     if (commit_write) begin
       if (commit_pass) begin
         commit_accept = requested;
       end else begin
-        admit_refused = requested;
+        admit_refused = requested & ~commit_ok;
       end
     end
   end
@@ -241,7 +257,9 @@ module sal_admission
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [RATE_SUM_W-1:0] enabled_rate_sum;
+  logic        [   RATE_SUM_W-1:0] enabled_rate_sum;
+  logic signed [  DELTA_SUM_W-1:0] request_flat_sum;
+  logic        [RELEASE_SUM_W-1:0] release_flat_sum;
 
   always_comb begin
     enabled_rate_sum = '0;
@@ -251,6 +269,19 @@ module sal_admission
       end
     end
   end
+
+  always_comb begin
+    request_flat_sum = '0;
+    release_flat_sum = '0;
+    for (int unsigned c = 0; c < LEAVES; c++) begin
+      request_flat_sum = request_flat_sum + DELTA_SUM_W'(signed'(request_term[c]));
+      release_flat_sum = release_flat_sum + RELEASE_SUM_W'(release_term[c]);
+    end
+  end
+
+  rate_tree_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) enable_write || commit_write
+                   |-> request_sum == request_flat_sum && release_sum == release_flat_sum);
 
   admitted_sum_matches :
   assert property (@(posedge clk) disable iff (!rst_n) enable_write || commit_write
@@ -266,6 +297,16 @@ module sal_admission
 
   one_error_per_channel :
   assert property (@(posedge clk) disable iff (!rst_n) (admit_refused & part_refused) == '0);
+
+  refusal_names_a_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (enable_write && !enable_pass) || (commit_write && !commit_pass)
+                   |-> (admit_refused | part_refused) != '0);
+
+  admissible_channel_not_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((admit_refused | part_refused)
+                    & (enable_write ? enable_ok : commit_ok)) == '0);
 
   enabled_partitions_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (enabled & ~geometry_ok_q) == '0);
