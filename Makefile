@@ -848,7 +848,7 @@ mutants: $(foreach test,$(filter $(TESTS),$(MUTANT_TESTS)),$(BUILD_DIR)/$(test)/
 # ============================================================================
 # SymbiYosys proves the scheduler wait bound, its overtake bound and context
 # ownership at four channels, on a copy of sal_pkg with NUM_CHANNELS reduced.
-# Each job has a prove task and a cover task, and fails unless both pass.
+# Each job has prove and cover tasks, and fails unless every task passes.
 FORMAL_DIR  = $(BUILD_DIR)/formal
 FORMAL_JOBS = sched_wait sched_fair ctx_owner
 

@@ -361,20 +361,40 @@ section 5, is reached by the tests below.
 package reduced to four channels. The scheduler's eligible-to-issue wait stays
 within 64 cycles (abc pdr, unbounded), and a context's rows and state are
 written only by the slot of the channel that owns it (k-induction at depth 8).
-Each harness also has cover tasks, which must all be reached. Every property is
-written a second time as concurrent SVA in its module and runs in simulation.
+Each harness also has cover tasks, which must all be reached. Both properties
+are written a second time as concurrent SVA in their modules and run in
+simulation.
 
-At four channels the wait proof cannot tell round robin from a fixed priority,
-because with the fixed retire latency a channel stays in flight for longer than
-the other three take to be served. The third property, a channel that stays
-eligible is overtaken by each other channel at most once, is therefore proved
-in a harness where the carrier may retire a picked channel in any cycle after
-its pick, one retire per cycle, which covers every real retire timing (abc
-pdr, unbounded; cover depth 50). As a deliberate test bug, a copy of the
-scheduler whose round-robin pointer never advances (a fixed priority) was run
-against this proof outside the repository: the proof failed with a
-counterexample at step 127, while the wait proof still passed on the same
-copy.
+The third property is the scheduler's overtake bound: while a channel stays
+eligible, no other channel is picked twice. Its harness builds the record from
+the scheduler's ports and the rules of the scheduler section of the
+architecture specification. It keeps each channel's rate credit from ``cfg``,
+``chan_ctl`` and the picks on the ``pick`` port, and the in-flight flags from
+the picks and retires, and derives the eligibility of every cycle from them and
+from ``t2_count`` and ``out_credit``. Bit ``d`` of channel ``c``'s record is set
+when ``d`` is picked while ``c`` was eligible in the cycle before and was not
+picked itself, and it is cleared when ``c`` is picked or is not eligible. The
+proof fails when a pick finds its bit set already, when a pick names a channel
+that was not eligible in the cycle before, or when ``in_flight`` differs from
+the harness flags. At four channels the fixed retire latency keeps a channel
+in flight for longer than the other three take to be served, which would hide
+the arbitration order, so in this harness the carrier may retire a picked
+channel in any cycle after its pick, one retire per cycle.
+
+These checks are proved by k-induction of length 8. The induction is closed by
+two invariants, also proved, which state that each harness credit equals the
+scheduler's credit register and that each harness record, advanced by one
+cycle, equals the scheduler's blocking record. The invariants are the only
+places where the harness reads inside the scheduler, and no signal of the
+checks is derived from them. A second task proves the scheduler's own formal properties
+under the same retire timing (abc pdr, unbounded), and the cover task reaches
+a channel overtaken once by each of the other three at step 48 (depth 50).
+
+The overtake bound has no assertion in the scheduler, because one written
+there could only restate its blocking logic. In simulation it is checked by
+the ``sal_scheduler`` testbench, whose own model of eligibility counts the
+picks of every other channel while a channel waits, and not by the top-level
+tests.
 
 ``make coverage`` rebuilds the tests with line and cover-point coverage, merges
 the data and requires 90% of the RTL's statement blocks and branches. The

@@ -10,13 +10,16 @@ module sal_scheduler
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    // The whole configuration, control and retire structs are passed to every
-    // unit, and this one needs only the rates, flags and retired channel.
+    // Every unit takes the whole structs, and only the rates and the active
+    // and reset flags are read here
     // verilator lint_off UNUSEDSIGNAL
     input  sal_cfg_t                                     cfg,
     input  chan_ctl_t                                    chan_ctl,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic      [NUM_CHANNELS-1:0][T2_COUNT_W-1:0] t2_count,
     input  logic      [NUM_CHANNELS-1:0]                 out_credit,
+    // Only the valid flag and channel of a retire are read
+    // verilator lint_off UNUSEDSIGNAL
     input  retire_t                                      retire,
     // verilator lint_on UNUSEDSIGNAL
     output pick_t                                        pick,
@@ -202,8 +205,6 @@ module sal_scheduler
   logic [NUM_CHANNELS-1:0] outstanding;
   logic [NUM_CHANNELS-1:0] pick_onehot;
   logic [SPACING_W-1:0] since_pick;
-  logic [NUM_CHANNELS-1:0][NUM_CHANNELS-1:0] overtaken;
-  logic [NUM_CHANNELS-1:0] overtake_ok;
 
   assign pick_onehot = pick.valid ? (NUM_CHANNELS'(1) << pick.channel) : '0;
 
@@ -220,23 +221,6 @@ module sal_scheduler
     end
 
     assign wait_ok[c] = !eligible[c] || (wait_count[c] <= WAIT_LIMIT);
-  end
-
-  // Bit d of overtaken[c] is set once d has been charged while c waited.
-  // Round robin charges no channel twice before a waiting one, whatever the
-  // retire timing, while a fixed priority can.
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_overtake
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        overtaken[c] <= '0;
-      end else if (!eligible[c] || charge[c]) begin
-        overtaken[c] <= '0;
-      end else begin
-        overtaken[c] <= overtaken[c] | charge;
-      end
-    end
-
-    assign overtake_ok[c] = !eligible[c] || ((overtaken[c] & charge) == '0);
   end
 
   // Symbols between the pick output and retire
@@ -288,9 +272,6 @@ module sal_scheduler
   issue_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) &wait_ok);
 
-  overtaken_at_most_once :
-  assert property (@(posedge clk) disable iff (!rst_n) &overtake_ok);
-
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_credit_check
     credit_within_burst :
     assert property (@(posedge clk) disable iff (!rst_n) credit[c] <= CREDIT_BURST);
@@ -312,9 +293,6 @@ module sal_scheduler
 
   issue_wait_bound_f :
   assert property (@(posedge clk) !rst_n || &wait_ok);
-
-  overtaken_at_most_once_f :
-  assert property (@(posedge clk) !rst_n || &overtake_ok);
 `endif
 
 `ifdef SAL_SCHEDULER_CHECKS

@@ -15,15 +15,26 @@ module fv_sal_sched_fair
     input chan_t                                        retire_channel
 );
 
-  pick_t                      pick;
-  logic    [NUM_CHANNELS-1:0] in_flight;
-  retire_t                    retire;
-  logic    [NUM_CHANNELS-1:0] picked;
-  logic    [NUM_CHANNELS-1:0] pick_onehot;
-  pick_t   [ SLOT_CYCLES-1:0] pick_history;
+  localparam int unsigned INCREMENT_W = RATE_W + 1;
+  localparam int unsigned CREDIT_SUM_W = CREDIT_W + 1;
+  localparam logic [T2_COUNT_W-1:0] T2_PER_SYMBOL = T2_COUNT_W'(2);
+
+  pick_t                                        pick;
+  logic    [NUM_CHANNELS-1:0]                   in_flight;
+  retire_t                                      retire;
+  logic    [NUM_CHANNELS-1:0]                   picked;
+  logic    [NUM_CHANNELS-1:0]                   pick_onehot;
+  pick_t   [ SLOT_CYCLES-1:0]                   pick_history;
+
+  logic    [NUM_CHANNELS-1:0][    CREDIT_W-1:0] credit_before_pick;
+  logic    [NUM_CHANNELS-1:0][    CREDIT_W-1:0] credit;
+  logic    [NUM_CHANNELS-1:0]                   eligible;
+  logic    [NUM_CHANNELS-1:0]                   eligible_before;
+  logic    [NUM_CHANNELS-1:0][NUM_CHANNELS-1:0] overtaken;
+  logic    [NUM_CHANNELS-1:0]                   overtake_ok;
 
   // Formal convention: the only initialized flop, so the first cycle is reset
-  logic                       started = 1'b0;
+  logic                                         started = 1'b0;
 
   sal_scheduler u_scheduler (
       .clk       (clk),
@@ -91,10 +102,100 @@ module fv_sal_sched_fair
   end
 
   // ==========================================================================
+  // Eligibility from the ports
+  // ==========================================================================
+  // The scheduler charges a credit at the edge that registers its pick, so
+  // credit_before_pick grows without the charge and the pick on the port
+  // takes one symbol off in that cycle.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_credit
+    logic [ INCREMENT_W-1:0] increment;
+    logic [CREDIT_SUM_W-1:0] grown;
+    logic [    CREDIT_W-1:0] capped;
+
+    assign credit[c] = credit_before_pick[c] - (pick_onehot[c] ? CREDIT_ONE : '0);
+
+    assign increment = INCREMENT_W'(cfg.chan[c].rate) + INCREMENT_W'(cfg.chan[c].rate >> 3);
+    assign grown = CREDIT_SUM_W'(credit[c]) + CREDIT_SUM_W'(increment);
+    assign capped = (grown > CREDIT_SUM_W'(CREDIT_BURST)) ? CREDIT_BURST : grown[CREDIT_W-1:0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_before_pick[c] <= '0;
+      end else if (!chan_ctl.active[c] || chan_ctl.chan_reset[c]) begin
+        credit_before_pick[c] <= '0;
+      end else begin
+        credit_before_pick[c] <= capped;
+      end
+    end
+
+    assign eligible[c] = chan_ctl.active[c]
+        && !chan_ctl.chan_reset[c]
+        && (t2_count[c] >= T2_PER_SYMBOL)
+        && out_credit[c]
+        && !(picked[c] || pick_onehot[c])
+        && (credit[c] >= CREDIT_ONE);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_before <= '0;
+    end else begin
+      eligible_before <= eligible;
+    end
+  end
+
+  // ==========================================================================
+  // Overtake record
+  // ==========================================================================
+  // The record runs one cycle behind the scheduler, because a choice shows
+  // only as the next cycle's pick. Bit d of overtaken[c] is set once d has
+  // been picked while c stayed eligible without being picked itself.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_overtake
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        overtaken[c] <= '0;
+      end else if (!eligible_before[c] || pick_onehot[c]) begin
+        overtaken[c] <= '0;
+      end else begin
+        overtaken[c] <= overtaken[c] | pick_onehot;
+      end
+    end
+
+    assign overtake_ok[c] = !eligible_before[c] || ((overtaken[c] & pick_onehot) == '0);
+  end
+
+  // ==========================================================================
   // Harness checks
   // ==========================================================================
   retire_in_flight :
   assert property (@(posedge clk) !rst_n || !retire.valid || in_flight[retire.channel]);
+
+  in_flight_from_picks :
+  assert property (@(posedge clk) !rst_n || in_flight == (picked | pick_onehot));
+
+  // A pick of a channel that was not eligible would also leave the credit
+  // model above out of step with the scheduler.
+  pick_was_eligible :
+  assert property (@(posedge clk) !rst_n || !pick.valid || eligible_before[pick.channel]);
+
+  overtaken_at_most_once :
+  assert property (@(posedge clk) !rst_n || &overtake_ok);
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // These tie the harness credits and record to the scheduler's registers,
+  // which closes the induction. They are proved like the checks above, and
+  // nothing above reads a scheduler register.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_invariant
+    credit_matches :
+    assert property (@(posedge clk) !rst_n || credit[c] == u_scheduler.credit[c]);
+
+    record_matches :
+    assert property (@(posedge clk)
+        !rst_n || u_scheduler.passed[c]
+        == ((!eligible_before[c] || pick_onehot[c]) ? '0 : (overtaken[c] | pick_onehot)));
+  end
 
   // ==========================================================================
   // Reachability
@@ -102,8 +203,8 @@ module fv_sal_sched_fair
   // The last channel waits while every other channel overtakes it once
   overtaken_by_all :
   cover property (@(posedge clk)
-      rst_n && u_scheduler.eligible[NUM_CHANNELS-1]
-      && u_scheduler.overtaken[NUM_CHANNELS-1] == {1'b0, {(NUM_CHANNELS - 1) {1'b1}}});
+      rst_n && eligible_before[NUM_CHANNELS-1]
+      && overtaken[NUM_CHANNELS-1] == {1'b0, {(NUM_CHANNELS - 1) {1'b1}}});
 
   // A pick retired one slot after it, far ahead of the fixed latency
   early_retire :

@@ -136,7 +136,7 @@ design with the frequency search unless the row says otherwise.
 | Six-tap equalizer of the layout flow against the full engine with the other taps held at zero | every response and write-back | 40,000 responses and 120,000 write-backs | `make test` (`sal_eq_reduced`) |
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
-| Eligible-to-issue wait, overtake bound and context ownership, four channels | proved | proved without a depth bound (PDR) for the wait and the overtake bound, k-induction at depth 8 for ownership | `make formal` |
+| Eligible-to-issue wait, overtake bound and context ownership, four channels | proved | proved without a depth bound: PDR for the wait, k-induction of length 8 for the overtake bound and ownership | `make formal` |
 | Blind acquisition, acquisition set and two extra seed sets (documents' channel, -130 to +130 kHz, 48 runs) | every run within 6,500 symbols | 44 of 48: `acq16` 15 of 16 (worst 5,887, median 3,775, miss at -100 kHz), `acq16_b` 15 of 16 (worst 3,775, median 3,263, miss at +100 kHz), `acq16_c` 14 of 16 (worst 6,015, median 3,455, misses at +-80 kHz); every symbol equal to the model | `make acquire` |
 | The same 48 runs on the floating-point model | every run within 6,500 symbols | 44 of 48, worst 6,079, median 3,487 | `sal_float_model.py` |
 | The same 48 runs on the floating-point model with the search as first planned (loop frozen, taps held, ring weights) | | 32 of 48, median 5,919 | `sal_float_model.py` |
@@ -309,9 +309,12 @@ frequency search and are released as they stand, with their best figures.
   unit tests' in-step cases and on 420 runs of random admissible mixes at
   random arrival phases (`sal_throughput`, `make throughput`), with a
   stand-in engine at the specified latency, exact pacing and a sink that
-  never holds back; it is not proved. The scheduler's check that no channel
-  is overtaken twice now restates the design's own blocking logic in
-  simulation, so only the `make formal` proof checks it independently.
+  never holds back; it is not proved. That no waiting channel is overtaken
+  twice by another is checked in simulation only by the `sal_scheduler`
+  testbench, against its own model of eligibility, and the scheduler holds
+  no assertion of it, so the top-level tests do not check it. The `make
+  formal` proof at four channels builds its record from the scheduler's
+  ports.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
 - SER 1e-3 falls at 16.3 dB Eb/N0 in RTL and 16.2 dB on the floating-point
