@@ -390,6 +390,14 @@ checks is derived from them. A second task proves the scheduler's own formal pro
 under the same retire timing (abc pdr, unbounded), and the cover task reaches
 a channel overtaken once by each of the other three at step 48 (depth 50).
 
+Two deliberate test bugs were run against this harness on copies outside the
+repository. With the blocking record left out of the request, the prove task
+did not pass, because its induction step failed on the overtake check, and a
+bounded check (abc bmc3) on a package copy whose top rate was raised to
+65,535, so that credits build up sooner, found a channel overtaken twice at
+step 32. With the round-robin pointer held still (a fixed priority), the
+prove task passed, because the blocking record alone keeps the bound.
+
 The overtake bound has no assertion in the scheduler, because one written
 there could only restate its blocking logic. In simulation it is checked by
 the ``sal_scheduler`` testbench, whose own model of eligibility counts the
