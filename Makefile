@@ -194,6 +194,12 @@ sal_scheduler_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f
   rtl/sal_scheduler.sv dv/unit/scheduler/tb_sal_scheduler.sv
 sal_scheduler_ARGS  := +seed=1
 
+TESTS += sal_control
+sal_control_TOP   := tb_sal_control
+sal_control_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f rtl/sal_admission.sv \
+  rtl/sal_control_regs.sv rtl/sal_counters.sv rtl/sal_control.sv dv/unit/control/tb_sal_control.sv
+sal_control_ARGS  := +seed=1
+
 # Random admissible rate mixes through ingress, the front end and the
 # scheduler, with the engine retiring at its fixed latency. make throughput
 # runs the same binary on more mixes and phases.
