@@ -16,7 +16,7 @@ module sal_context
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    // Only the generations of the control struct are needed here
+    // Only the generations and resets of the control struct are needed here
     // verilator lint_off UNUSEDSIGNAL
     input  chan_ctl_t                    chan_ctl,
     // verilator lint_on UNUSEDSIGNAL
@@ -215,7 +215,7 @@ module sal_context
   // ==========================================================================
   // Entries are not reset because the first pick after an enable or a reset
   // substitutes the whole entry.
-  assign state_write = retire.valid && (retire.gen == chan_ctl.gen[retire.channel]);
+  assign state_write = retire_is_live(retire.valid, retire.channel, retire.gen, chan_ctl);
 
   always_ff @(posedge clk) begin
     if (state_write) begin
@@ -440,6 +440,11 @@ module sal_context
 
   state_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n) state_write |-> owned[retire.channel]);
+
+  stale_retire_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire.valid && (retire.gen != chan_ctl.gen[retire.channel]
+      || chan_ctl.chan_reset[retire.channel]) |-> !state_write);
 
   issued_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -243,7 +243,7 @@ module sal_control
   logic                    retire_live;
   logic [NUM_CHANNELS-1:0] declared;
 
-  assign retire_live = retire.valid && retire.gen == chan_ctl.gen[retire.channel];
+  assign retire_live = retire_is_live(retire.valid, retire.channel, retire.gen, chan_ctl);
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -570,6 +570,11 @@ module sal_control
   assert property (@(posedge clk) disable iff (!rst_n) irq == $past(
       (irq_status_q & irq_enable_q) != '0
   ));
+
+  stale_retire_declares_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid && (retire.gen != chan_ctl.gen[retire.channel]
+                   || chan_ctl.chan_reset[retire.channel]) |-> !retire_live && declared == '0);
 `endif
 
 endmodule

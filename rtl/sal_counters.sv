@@ -144,6 +144,25 @@ module sal_counters
   sat_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    retire_live |-> retire.sat_count <= SAT_COUNT_W'(2 * NUM_TAPS));
+
+  reset_retire_not_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid && chan_reset[retire.channel] |-> !retire_live);
+
+  reset_retire_counts_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid && chan_reset[retire.channel]
+                   |-> increment[retire.channel][COUNT_DECLARE] == '0
+                   && increment[retire.channel][COUNT_SAT] == '0);
+
+  reset_retire_keeps_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid && chan_reset[retire.channel]
+                   |=> $stable(
+      mer_q
+  ) && $stable(
+      update_rate_q
+  ));
 `endif
 
 endmodule

@@ -81,7 +81,7 @@ module sal_demod
   capture_wr_t                                        carrier_capture_wr;
   capture_wr_t                                        capture_wr;
   seed_entry_t     [NUM_CHANNELS-1:0]                 seed_table;
-  logic                                               retire_stale;
+  logic                                               retire_live;
 
   // --------------------------------------------------------------------------
   // Control
@@ -244,14 +244,12 @@ module sal_demod
   // --------------------------------------------------------------------------
   // Frequency search
   // --------------------------------------------------------------------------
-  // A stale symbol (an old generation, or a retire in its channel's reset
-  // cycle) writes no capture word and queues no request.
-  assign retire_stale = retire.gen != chan_ctl.gen[retire.channel]
-      || chan_ctl.chan_reset[retire.channel];
+  // A stale symbol writes no capture word and queues no request.
+  assign retire_live = retire_is_live(retire.valid, retire.channel, retire.gen, chan_ctl);
 
   always_comb begin
     capture_wr       = carrier_capture_wr;
-    capture_wr.valid = carrier_capture_wr.valid && !retire_stale;
+    capture_wr.valid = carrier_capture_wr.valid && retire_live;
   end
 
   sal_freq_search #(
@@ -306,6 +304,12 @@ module sal_demod
   a_capture_with_retire :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     carrier_capture_wr.valid |-> retire.valid && carrier_capture_wr.channel == retire.channel);
+
+  // a stale symbol writes no capture word
+  a_stale_retire_captures_nothing :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    retire.valid && (retire.gen != chan_ctl.gen[retire.channel]
+    || chan_ctl.chan_reset[retire.channel]) |-> !capture_wr.valid);
 
   // Flops start from random values and take their reset value only at a clock
   // edge in reset, so the check counts reset edges from the start of time.

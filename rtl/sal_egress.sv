@@ -110,7 +110,7 @@ module sal_egress
   logic         [NUM_CHANNELS-1:0] out_credit_next;
   drop_t        [NUM_CHANNELS-1:0] drop_count_next;
 
-  assign retire_live = retire.valid && (retire.gen == chan_ctl.gen[retire.channel]);
+  assign retire_live = retire_is_live(retire.valid, retire.channel, retire.gen, chan_ctl);
 
   always_comb begin
     for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -124,7 +124,7 @@ module sal_egress
       logic [TIMER_W:0] stall_cycles;
 
       in_reset = chan_ctl.chan_reset[channel];
-      retiring = retire_live && (retire.channel == chan_t'(channel)) && !in_reset;
+      retiring = retire_live && (retire.channel == chan_t'(channel));
       credit_return[channel] = credit_valid && credit_ready && (credit_dest == chan_t'(channel));
 
       // Block timer
@@ -288,6 +288,11 @@ module sal_egress
 
   retire_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) retire.valid |-> in_flight[retire.channel]);
+
+  stale_retire_queues_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid && (retire.gen != chan_ctl.gen[retire.channel]
+                   || chan_ctl.chan_reset[retire.channel]) |-> push == '0);
 
   retire_finds_place :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -325,6 +325,17 @@ package sal_pkg;
     gen_t [NUM_CHANNELS-1:0] gen;         // reset generation
   } chan_ctl_t;
 
+  // A retire in its channel's reset cycle is stale although its generation
+  // still matches, because the generation advances only at the end of that
+  // cycle. Every unit that acts on a retire decides through this function.
+  // The active flags of the control struct are not needed here.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic retire_is_live(input logic valid, input chan_t channel, input gen_t gen,
+                                          input chan_ctl_t chan_ctl);
+    return valid && gen == chan_ctl.gen[channel] && !chan_ctl.chan_reset[channel];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // --------------------------------------------------------------------------
   // Ingress and front end
   // --------------------------------------------------------------------------
