@@ -20,6 +20,7 @@ module tb_sal_control;
   localparam logic [NUM_CHANNELS-1:0] DECLARE_IRQ = NUM_CHANNELS'(1) << 3;
 
   // Global registers
+  localparam logic [11:0] ID_ADDR = 12'h000;
   localparam logic [11:0] ENABLE_ADDR = 12'h004;
   localparam logic [11:0] CHAN_RESET_ADDR = 12'h008;
   localparam logic [11:0] IRQ_STATUS_ADDR = 12'h020;
@@ -27,6 +28,9 @@ module tb_sal_control;
   localparam logic [11:0] ADMIT_ERR_ADDR = 12'h02C;
   localparam logic [11:0] PART_ERR_ADDR = 12'h030;
   localparam logic [11:0] DECLARED_ADDR = 12'h034;
+  localparam logic [11:0] RATE_CAP_ADDR = 12'h038;
+  localparam logic [31:0] BLOCK_ID = 32'h5A1D_0100;
+  localparam logic [31:0] RATE_CAP_AT_RESET = 32'd301989;
 
   // Channel registers
   localparam logic [11:0] CHAN_BASE = 12'h100;
@@ -43,6 +47,8 @@ module tb_sal_control;
   localparam logic [31:0] UPDATE_RATE_MASK = 32'h0000_03FF;
   localparam logic [31:0] CHANNEL_MASK = 32'h0000_FFFF;
   localparam logic [31:0] IRQ_MASK = 32'h0000_003F;
+  localparam logic [31:0] RATE_CAP_MASK = 32'h000F_FFFF;
+  localparam int unsigned RESET_HOLD = 4;
 
   // Channels of the test and the one the review names
   localparam int unsigned TEST_CHANNELS[6] = '{0, 3, 5, 9, 12, 15};
@@ -219,7 +225,7 @@ module tb_sal_control;
     int unsigned c;
     c = int'(symbol.channel);
     if (symbol.declare) begin
-      model_declared[c]   = 1'b1;
+      model_declared[c] = 1'b1;
       model_irq_status[3] = 1'b1;
       model_cnt_declare[c] = saturated(model_cnt_declare[c] + 1);
       if (cfg.chan[c].auto_reacq) begin
@@ -295,8 +301,10 @@ module tb_sal_control;
     wait_cycle(completion - (APB_CYCLES - 1));
     apb_access(1'b1, address, data);
     if (apb_completion != completion) begin
-      fail($sformatf("write to 0x%03h completed in cycle %0d, planned %0d", address, apb_completion,
-                     completion));
+      fail(
+          $sformatf(
+          "write to 0x%03h completed in cycle %0d, planned %0d", address, apb_completion, completion
+          ));
     end
   endtask
 
@@ -315,10 +323,10 @@ module tb_sal_control;
     retire_t         fields;
   } symbol_plan_t;
 
-  symbol_plan_t    plans        [$];
+  symbol_plan_t    plans        [                   $];
   int unsigned     pick_index   [longint unsigned];
   int unsigned     retire_index [longint unsigned];
-  longint unsigned busy_until   [NUM_CHANNELS];
+  longint unsigned busy_until   [        NUM_CHANNELS];
   longint unsigned last_retire;
   int unsigned     live_retires [CASE_OTHER_CHANNEL+1];
   int unsigned     stale_retires[CASE_OTHER_CHANNEL+1];
@@ -351,14 +359,14 @@ module tb_sal_control;
     if (pick_index.exists(picked)) begin
       fail($sformatf("two picks planned in cycle %0d", picked));
     end
-    plan.test_case      = test_case;
-    plan.channel        = channel;
-    plan.picked         = picked;
-    plan.retired        = picked + RETIRE_DELAY;
-    plan.gen_moved      = gen_moved;
-    plan.reset_channel  = reset_channel;
-    plan.fields         = fields;
-    pick_index[picked]  = plans.size();
+    plan.test_case             = test_case;
+    plan.channel               = channel;
+    plan.picked                = picked;
+    plan.retired               = picked + RETIRE_DELAY;
+    plan.gen_moved             = gen_moved;
+    plan.reset_channel         = reset_channel;
+    plan.fields                = fields;
+    pick_index[picked]         = plans.size();
     retire_index[plan.retired] = plans.size();
     plans.push_back(plan);
     busy_until[channel] = plan.retired;
@@ -398,15 +406,26 @@ module tb_sal_control;
     pick.channel = chan_t'(c);
     #1;
     if (pick_ctl.gen !== chan_ctl.gen[c]) begin
-      mismatch($sformatf("channel %0d pick in cycle %0d: pick_ctl.gen %0d, chan_ctl.gen %0d", c,
-                         cycle, pick_ctl.gen, chan_ctl.gen[c]));
+      mismatch($sformatf(
+               "channel %0d pick in cycle %0d: pick_ctl.gen %0d, chan_ctl.gen %0d",
+               c,
+               cycle,
+               pick_ctl.gen,
+               chan_ctl.gen[c]
+               ));
     end
     expected_init = full_due[c] ? INIT_FULL : reacq_due[c] ? INIT_REACQ : INIT_NONE;
     if (pick_ctl.init !== expected_init) begin
-      mismatch($sformatf("case %0d: channel %0d pick in cycle %0d: init expected %s got %0d",
-                         plans[index].test_case, c, cycle, expected_init.name(), pick_ctl.init));
+      mismatch($sformatf(
+               "case %0d: channel %0d pick in cycle %0d: init expected %s got %0d",
+               plans[index].test_case,
+               c,
+               cycle,
+               expected_init.name(),
+               pick_ctl.init
+               ));
     end
-    full_due[c]  = 1'b0;
+    full_due[c] = 1'b0;
     reacq_due[c] = 1'b0;
     plans[index].fields.gen = plans[index].gen_moved ? pick_ctl.gen - gen_t'(1) : pick_ctl.gen;
   endtask
@@ -424,12 +443,16 @@ module tb_sal_control;
     // Planned alignment with a reset cycle, the generation not yet advanced
     if (plan.reset_channel >= 0) begin
       if (chan_ctl.chan_reset[plan.reset_channel] !== 1'b1) begin
-        fail($sformatf("channel %0d retire in cycle %0d missed the reset cycle of channel %0d",
-                       plan.channel, cycle, plan.reset_channel));
+        fail($sformatf(
+             "channel %0d retire in cycle %0d missed the reset cycle of channel %0d",
+             plan.channel,
+             cycle,
+             plan.reset_channel
+             ));
       end
       if (plan.reset_channel == int'(plan.channel) && chan_ctl.gen[plan.channel] !== retire.gen) begin
-        fail($sformatf("channel %0d generation advanced before the end of its reset cycle",
-                       plan.channel));
+        fail($sformatf(
+             "channel %0d generation advanced before the end of its reset cycle", plan.channel));
       end
       aligned_hits++;
     end
@@ -458,9 +481,11 @@ module tb_sal_control;
     end
   end
 
-  // The one-cycle reset and the generation step at its end
+  // The one-cycle reset and the generation step at its end. The control
+  // outputs hold random values until rst_n first falls, so the check waits.
   gen_t prev_gen[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] prev_chan_reset;
+  bit reset_applied = 1'b0;
 
   function automatic bit reset_planned(input int unsigned channel, input longint unsigned at);
     foreach (reset_cycles[channel][i]) begin
@@ -472,7 +497,7 @@ module tb_sal_control;
   endfunction
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!reset_applied || !rst_n) begin
       prev_chan_reset <= '0;
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         prev_gen[c] <= chan_ctl.gen[c];
@@ -480,8 +505,12 @@ module tb_sal_control;
     end else begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         if (chan_ctl.chan_reset[c] !== reset_planned(c, cycle)) begin
-          fail($sformatf("channel %0d chan_reset %0b, its planned reset cycles %p", c,
-                         chan_ctl.chan_reset[c], reset_cycles[c]));
+          fail($sformatf(
+               "channel %0d chan_reset %0b, its planned reset cycles %p",
+               c,
+               chan_ctl.chan_reset[c],
+               reset_cycles[c]
+               ));
         end
         if (prev_chan_reset[c] && chan_ctl.chan_reset[c]) begin
           fail($sformatf("channel %0d reset held for two cycles", c));
@@ -509,21 +538,30 @@ module tb_sal_control;
     apb_read(address, data);
     checks++;
     if ((data & mask) !== (expected & mask)) begin
-      mismatch($sformatf("%s: %s expected %0d (0x%0h) got %0d (0x%0h)", label, register,
-                         expected & mask, expected & mask, data & mask, data & mask));
+      mismatch($sformatf(
+               "%s: %s expected %0d (0x%0h) got %0d (0x%0h)",
+               label,
+               register,
+               expected & mask,
+               expected & mask,
+               data & mask,
+               data & mask
+               ));
     end
   endtask
 
   // Waits for the planned retires to settle and compares every register
   // that a retire can change
   task automatic check_registers(input string label);
-    wait_cycle(last_retire + SETTLE_CYCLES);
+    if (cycle < last_retire + SETTLE_CYCLES) begin
+      wait_cycle(last_retire + SETTLE_CYCLES);
+    end
     check_word(label, "DECLARED", DECLARED_ADDR, CHANNEL_MASK, 32'(model_declared));
     check_word(label, "IRQ_STATUS", IRQ_STATUS_ADDR, IRQ_MASK, model_irq_status);
     checks++;
     if (irq !== |(model_irq_status & model_irq_enable)) begin
-      mismatch($sformatf("%s: irq expected %0b got %0b", label,
-                         |(model_irq_status & model_irq_enable), irq));
+      mismatch($sformatf(
+               "%s: irq expected %0b got %0b", label, |(model_irq_status & model_irq_enable), irq));
     end
     foreach (TEST_CHANNELS[i]) begin
       automatic int unsigned c = TEST_CHANNELS[i];
@@ -582,7 +620,7 @@ module tb_sal_control;
     longint unsigned at;
     at = next_slot(cycle + 4);
     for (int unsigned slot = 0; slot < slots; slot++) begin
-      automatic int unsigned c = TEST_CHANNELS[$urandom_range($size(TEST_CHANNELS) - 1)];
+      automatic int unsigned c = TEST_CHANNELS[$urandom_range($size(TEST_CHANNELS)-1)];
       if (model_enabled[c] && channel_free(c, at) && $urandom_range(9) < 8) begin
         plan_symbol(CASE_LIVE, c, at, random_fields(), 1'b0, -1);
       end
@@ -617,7 +655,8 @@ module tb_sal_control;
     apb_write_at(CHAN_RESET_ADDR, 32'(1) << channel, at + RETIRE_DELAY,
                  NUM_CHANNELS'(1) << channel);
     full_due[channel] = 1'b1;
-    check_registers($sformatf("case 1, channel %0d retire in its reset's completion cycle", channel));
+    check_registers($sformatf("case 1, channel %0d retire in its reset's completion cycle", channel
+                    ));
   endtask
 
   // Case 2: the channel is reset while its symbol is in flight, at `lead`
@@ -634,8 +673,8 @@ module tb_sal_control;
     apb_write_at(CHAN_RESET_ADDR, 32'(1) << channel, at + RETIRE_DELAY - lead - 1,
                  NUM_CHANNELS'(1) << channel);
     full_due[channel] = 1'b1;
-    check_registers($sformatf("case 2, channel %0d reset %0d cycles before its retire", channel,
-                              lead));
+    check_registers($sformatf(
+                    "case 2, channel %0d reset %0d cycles before its retire", channel, lead));
   endtask
 
   // Case 2: a symbol that carries the generation before its pick's
@@ -664,11 +703,12 @@ module tb_sal_control;
   task automatic run_reset_cycle(input int unsigned channel, input path_e path,
                                  input logic [NUM_CHANNELS-1:0] others,
                                  input int unsigned bystander);
-    retire_t                 fields;
-    longint unsigned         at;
-    logic [NUM_CHANNELS-1:0] resets;
-    case_e                   test_case;
-    string                   label;
+    retire_t                            fields;
+    longint unsigned                    at;
+    logic            [NUM_CHANNELS-1:0] resets;
+    logic            [NUM_CHANNELS-1:0] remaining;
+    case_e                              test_case;
+    string                              label;
 
     resets = others | (NUM_CHANNELS'(1) << channel);
     test_case = (bystander == channel) ? CASE_RESET_CYCLE : CASE_OTHER_CHANNEL;
@@ -680,8 +720,9 @@ module tb_sal_control;
     plan_symbol(test_case, bystander, at, fields, 1'b0, int'(channel));
 
     if (path == PATH_DISABLE) begin
-      model_enabled = model_enabled & ~resets;
-      apb_write_at(ENABLE_ADDR, 32'(model_enabled), at + RETIRE_DELAY - 1, resets);
+      remaining = model_enabled & ~resets;
+      apb_write_at(ENABLE_ADDR, 32'(remaining), at + RETIRE_DELAY - 1, resets);
+      model_enabled = remaining;
       label = "disable";
     end else begin
       apb_write_at(CHAN_RESET_ADDR, 32'(resets), at + RETIRE_DELAY - 1, resets);
@@ -692,8 +733,73 @@ module tb_sal_control;
       end
       label = $sformatf("CHAN_RESET 0x%04h", resets);
     end
-    check_registers($sformatf("case %0d, channel %0d retire in cycle %0d, reset cycle of channel %0d by %s",
-                              test_case, bystander, at + RETIRE_DELAY, channel, label));
+    check_registers($sformatf(
+                    "case %0d, channel %0d retire in cycle %0d, reset cycle of channel %0d by %s",
+                    test_case,
+                    bystander,
+                    at + RETIRE_DELAY,
+                    channel,
+                    label
+                    ));
+  endtask
+
+  // Case 5: block reset, then an access whose setup phase is the first cycle
+  // after the release. rst_n rises just after a rising edge, as it leaves the
+  // block's synchronizer, so pready must still be low in that cycle and the
+  // access completes two cycles later. The first access writes IRQ_ENABLE
+  // when `write_first` is set and reads DECLARED otherwise.
+  task automatic reset_block(input bit write_first);
+    longint unsigned        released;
+    logic            [31:0] data;
+
+    if (plans.size() != 0 && cycle <= last_retire) begin
+      fail("block reset planned with a symbol in flight");
+    end
+    rst_n = 1'b0;
+    reset_applied = 1'b1;
+    model_reset();
+    repeat (RESET_HOLD) begin
+      @(negedge clk);
+      checks++;
+      if (pready !== 1'b0) begin
+        mismatch($sformatf("case 5: pready high in reset, cycle %0d", cycle));
+      end
+    end
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    released = cycle;
+
+    // First cycle after the release
+    @(negedge clk);
+    checks++;
+    if (pready !== 1'b0) begin
+      mismatch("case 5: pready high in the first cycle after the release");
+    end
+    if (write_first) begin
+      apb_write(IRQ_ENABLE_ADDR, IRQ_MASK);
+    end else begin
+      apb_read(DECLARED_ADDR, data);
+      checks++;
+      if (data !== '0) begin
+        mismatch($sformatf("case 5: DECLARED read 0x%04h in the first access after reset", data));
+      end
+    end
+    if (apb_completion != released + 2) begin
+      mismatch(
+          $sformatf(
+          "case 5: first access completed in cycle %0d, expected %0d", apb_completion, released + 2
+          ));
+    end
+
+    // Reset values
+    if (write_first) begin
+      check_word("case 5, first access", "IRQ_ENABLE", IRQ_ENABLE_ADDR, IRQ_MASK, IRQ_MASK);
+      apb_write(IRQ_ENABLE_ADDR, '0);
+    end
+    check_word("case 5, after reset", "ID", ID_ADDR, '1, BLOCK_ID);
+    check_word("case 5, after reset", "RATE_CAP", RATE_CAP_ADDR, RATE_CAP_MASK, RATE_CAP_AT_RESET);
+    check_word("case 5, after reset", "ENABLE", ENABLE_ADDR, CHANNEL_MASK, '0);
+    check_registers("case 5, after reset");
   endtask
 
   // ==========================================================================
@@ -729,10 +835,8 @@ module tb_sal_control;
 
     // A falling edge applies the asynchronous reset whatever the initial state
     rst_n = 1'b1;
-    #0.5 rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
+    #0.5;
+    reset_block(1'b1);
 
     // Case 1: live retires
     enable_channels();
@@ -762,6 +866,12 @@ module tb_sal_control;
     // Live again after the resets
     run_live(LIVE_SLOTS / 4);
 
+    // Case 5: block reset with a declaration standing, then live again
+    run_review_live();
+    reset_block(1'b0);
+    enable_channels();
+    run_live(LIVE_SLOTS / 4);
+
     for (int unsigned i = CASE_LIVE; i <= CASE_OTHER_CHANNEL; i++) begin
       $display("MEASURE case %0d live_retires %0d stale_retires %0d", i, live_retires[i],
                stale_retires[i]);
@@ -775,8 +885,8 @@ module tb_sal_control;
     $display("MEASURE reset_cycle_alignments %0d", aligned_hits);
     $display("MEASURE register_checks %0d", checks);
     if (aligned_hits != RESET_CYCLE_RETIRES) begin
-      fail($sformatf("%0d retires landed in a reset cycle, planned %0d", aligned_hits,
-                     RESET_CYCLE_RETIRES));
+      fail($sformatf(
+           "%0d retires landed in a reset cycle, planned %0d", aligned_hits, RESET_CYCLE_RETIRES));
     end
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d mismatches", errors);
