@@ -21,7 +21,8 @@ longer noise runs of the floating-point model. The frequency search was
 reviewed before its design work with the measured acquisition results in
 hand (findings 31 to 35), and that review also corrected the tests of
 findings 1 and 19. The top-level tests of the search found findings 36 and
-37. Each row below is a fault
+37. Finding 38 was found in the RTL, where the units disagreed on a symbol
+retiring in its channel's reset cycle. Each row below is a fault
 that the reviewers showed with a failing case, the fix now in the design and
 the test or run that covers it. A finding without a fix is a known issue of
 the README.
@@ -398,3 +399,23 @@ the README.
        on a declaring symbol and on the seed symbol, where the seed alone
        replaces the integrator.
      - ``top_seed_lock`` (six channels locking on their seed symbol)
+   * - 38
+     - A declaring symbol of channel 0 with a ``sat_count`` of 5 and a window
+       end retired in the channel's reset cycle. It set ``DECLARED`` bit 0 and
+       ``IRQ_STATUS`` bit 3, raised ``irq``, added to ``CNT_DECLARE`` and
+       ``CNT_SAT`` and replaced ``MER`` and ``UPDATE_RATE``, and the context
+       took its state. Control and the context tested only the generation,
+       which advances at the end of the reset cycle, while the search capture
+       and egress already dropped such a symbol.
+     - medium
+     - One rule in the package decides whether a retire is live (valid, of
+       the current generation and not in its channel's reset cycle), and
+       control, the counters, the context's state write, egress and the
+       search capture all use it. Each of these units asserts that a stale
+       retire changes nothing.
+     - ``sal_control`` (retires in the reset cycle of their own channel by
+       ``CHAN_RESET``, with other channels reset at once, and by a disable,
+       which give 51 mismatches on the control unit before the fix). The
+       context, egress and search capture are checked only by their
+       assertions in the top-level tests, which were not shown to reach
+       this case.

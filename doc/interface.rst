@@ -524,8 +524,13 @@ at or before the reset cycle is discarded: its partition is emptied, its
 front-end state returns to its reset value, its T/2 FIFO is emptied, its queued
 symbols leave the queue without a transfer and its rate credit is cleared. Its
 reset generation advances, so a front-end pass and an engine symbol that were
-in flight are dropped when they complete. A beat already presented on
-``m_axis`` still completes. Samples accepted from the cycle after the reset
+in flight are dropped when they complete. A symbol that retires in the reset
+cycle itself is dropped as well, although the generation advances only at the
+end of that cycle. Such a symbol is not output, writes no channel state and
+changes no counter, status register or interrupt bit (``DECLARED``,
+``IRQ_STATUS`` bit 3, ``CNT_DECLARE``, ``CNT_SAT``, ``MER`` and
+``UPDATE_RATE`` among them). A beat already presented on ``m_axis`` still
+completes. Samples accepted from the cycle after the reset
 cycle are processed. ``CNT_DISCARD`` counts the samples that arrive in the reset
 cycle, but not the partition contents that the reset empties, and symbols
 removed from the queue by the reset are not counted in ``CNT_DROP``. ``SYMBOLS`` is cleared and a full initialization is

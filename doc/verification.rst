@@ -100,6 +100,18 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
    * - ``sal_scheduler``
      - eligibility, rate credits, round robin, in-flight exclusion, the
        eligible-to-issue wait and the backlogged turnaround
+   * - ``sal_control``
+     - the control unit against a register model written from the interface
+       specification, with a stand-in scheduler and engine. Live retires
+       must reach ``DECLARED``, ``IRQ_STATUS`` bit 3, ``CNT_DECLARE``,
+       ``CNT_SAT``, ``MER`` and ``UPDATE_RATE``. Retires of an old
+       generation and retires in the reset cycle of their own channel, by
+       ``CHAN_RESET`` or by a disable, must change none of them, while a
+       retire in another channel's reset cycle and one in the completion
+       cycle of its own channel's reset write still count. Each pick is
+       checked for its generation and initialization, and a block reset for
+       ``pready`` low in reset and in the first cycle after the release, an
+       access started in that cycle and the reset values
    * - ``sal_throughput``
      - ingress, the front end and the scheduler together, with a stand-in
        engine that pops the pair at the pick and retires the symbol 30
