@@ -37,14 +37,13 @@ module sal_control
   // Address map
   // --------------------------------------------------------------------------
   localparam int unsigned ADDR_W = 12;
-  localparam int unsigned DATA_W = 32;
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned GLOBAL_WORD_W = 6;
   localparam int unsigned CHAN_WORD_W = 4;
   localparam int unsigned CHAN_SPAN_W = CHAN_WORD_W + WORD_LSB;
   localparam int unsigned SYMBOL_SPAN_W = 3;
 
-  localparam logic [ADDR_W-1:0] GLOBAL_END = ADDR_W'('h06C);
+  localparam logic [ADDR_W-1:0] GLOBAL_END = ADDR_W'((GLOBAL_SEARCH + 1) << WORD_LSB);
   localparam logic [ADDR_W-1:0] CHAN_BASE = ADDR_W'('h100);
   localparam logic [ADDR_W-1:0] CHAN_END = CHAN_BASE + ADDR_W'(NUM_CHANNELS << CHAN_SPAN_W);
   localparam logic [ADDR_W-1:0] SYMBOL_BASE = ADDR_W'('h500);
@@ -52,45 +51,9 @@ module sal_control
   localparam logic [ADDR_W-1:0] SEED_BASE = ADDR_W'('h580);
   localparam logic [ADDR_W-1:0] SEED_END = SEED_BASE + ADDR_W'(NUM_CHANNELS << WORD_LSB);
 
-  localparam logic [DATA_W-1:0] BLOCK_ID = 32'h5A1D_0100;
+  localparam logic [REG_W-1:0] BLOCK_ID = 32'h5A1D_0100;
 
-  // Global words
-  localparam int unsigned REG_ID = 0;
-  localparam int unsigned REG_ENABLE = 1;
-  localparam int unsigned REG_CHAN_RESET = 2;
-  localparam int unsigned REG_REACQ = 3;
-  localparam int unsigned REG_COMMIT = 4;
-  localparam int unsigned REG_PENDING = 5;
-  localparam int unsigned REG_LOCK = 6;
-  localparam int unsigned REG_BLOCKED = 7;
-  localparam int unsigned REG_IRQ_STATUS = 8;
-  localparam int unsigned REG_IRQ_ENABLE = 9;
-  localparam int unsigned REG_OVF_FLAGS = 10;
-  localparam int unsigned REG_ADMIT_ERR = 11;
-  localparam int unsigned REG_PART_ERR = 12;
-  localparam int unsigned REG_DECLARED = 13;
-  localparam int unsigned REG_RATE_CAP = 14;
-  localparam int unsigned REG_AGC_TARGET = 16;
-
-  // Channel words
-  localparam int unsigned CFG_WORDS = 3;
-  localparam int unsigned CHAN_WORDS = 8;
-  localparam int unsigned GLOBAL_WORDS = 13;
-  localparam int unsigned CHAN_CFG0 = 0;
-  localparam int unsigned CHAN_PART = 6;
-  localparam int unsigned CHAN_FRONT = 7;
-  localparam int unsigned CHAN_COUNTERS = 8;
-  localparam int unsigned CHAN_MER = 13;
-  localparam int unsigned CHAN_UPDATE_RATE = 14;
-  localparam int unsigned CHAN_STATUS = 15;
-
-  // Counters, interrupt and status bits
-  localparam int unsigned NUM_COUNTERS = 5;
-  localparam int unsigned COUNTER_W = 16;
-  localparam int unsigned MER_W = 30;
-  localparam int unsigned UPDATE_RATE_W = 10;
-  localparam int unsigned SYMBOL_COUNT_W = 32;
-
+  // Interrupt and status bits
   localparam int unsigned IRQ_W = 6;
   localparam int unsigned IRQ_OVERFLOW = 0;
   localparam int unsigned IRQ_ADMIT = 1;
@@ -173,7 +136,7 @@ module sal_control
 
   assign enabled = chan_ctl.active;
   assign full_strobe = pstrb == '1;
-  assign static_refused = (global_hit && global_word >= GLOBAL_WORD_W'(REG_AGC_TARGET)
+  assign static_refused = (global_hit && global_word >= GLOBAL_WORD_W'(GLOBAL_AGC_TARGET)
       && enabled != '0) || (chan_hit && enabled[channel]
       && (chan_word == CHAN_WORD_W'(CHAN_PART) || chan_word == CHAN_WORD_W'(CHAN_FRONT)));
   assign access_error = !mapped || (pwrite && full_strobe && static_refused);
@@ -184,12 +147,12 @@ module sal_control
       && chan_word == CHAN_WORD_W'(CHAN_PART);
   assign static_refused_write = write_fire && static_refused && !part_refused_write;
 
-  logic [NUM_CHANNELS-1:0][   CFG_WORDS-1:0] cfg_write;
-  logic [NUM_CHANNELS-1:0]                   part_write;
-  logic [NUM_CHANNELS-1:0]                   front_write;
-  logic [NUM_CHANNELS-1:0][NUM_COUNTERS-1:0] counter_clear;
-  logic [GLOBAL_WORDS-1:0]                   global_write;
-  logic [NUM_CHANNELS-1:0]                   part_refused_hit;
+  logic               [NUM_CHANNELS-1:0][   CFG_WORDS-1:0] cfg_write;
+  logic               [NUM_CHANNELS-1:0]                   part_write;
+  logic               [NUM_CHANNELS-1:0]                   front_write;
+  logic               [NUM_CHANNELS-1:0][NUM_COUNTERS-1:0] counter_clear;
+  global_cfg_strobe_t                                      global_write;
+  logic               [NUM_CHANNELS-1:0]                   part_refused_hit;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -205,9 +168,8 @@ module sal_control
       end
       part_refused_hit[c] = part_refused_write && channel == chan_t'(c);
     end
-    for (int unsigned word = 0; word < GLOBAL_WORDS; word++) begin
-      global_write[word] = write_accept && global_hit
-          && global_word == GLOBAL_WORD_W'(REG_RATE_CAP + word);
+    for (int unsigned word = GLOBAL_RATE_CAP; word <= GLOBAL_SEARCH; word++) begin
+      global_write[word] = write_accept && global_hit && global_word == GLOBAL_WORD_W'(word);
     end
   end
 
@@ -225,17 +187,17 @@ module sal_control
   logic commit_access;
 
   assign global_write_hit = write_accept && global_hit;
-  assign enable_write     = global_write_hit && global_word == GLOBAL_WORD_W'(REG_ENABLE);
-  assign chan_reset_write = global_write_hit && global_word == GLOBAL_WORD_W'(REG_CHAN_RESET);
-  assign reacq_write      = global_write_hit && global_word == GLOBAL_WORD_W'(REG_REACQ);
-  assign irq_status_write = global_write_hit && global_word == GLOBAL_WORD_W'(REG_IRQ_STATUS);
-  assign irq_enable_write = global_write_hit && global_word == GLOBAL_WORD_W'(REG_IRQ_ENABLE);
-  assign ovf_flags_write  = global_write_hit && global_word == GLOBAL_WORD_W'(REG_OVF_FLAGS);
-  assign admit_err_write  = global_write_hit && global_word == GLOBAL_WORD_W'(REG_ADMIT_ERR);
-  assign part_err_write   = global_write_hit && global_word == GLOBAL_WORD_W'(REG_PART_ERR);
-  assign declared_write   = global_write_hit && global_word == GLOBAL_WORD_W'(REG_DECLARED);
-  assign enable_access    = pwrite && global_hit && global_word == GLOBAL_WORD_W'(REG_ENABLE);
-  assign commit_access    = pwrite && global_hit && global_word == GLOBAL_WORD_W'(REG_COMMIT);
+  assign enable_write     = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_ENABLE);
+  assign chan_reset_write = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_CHAN_RESET);
+  assign reacq_write      = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_REACQ);
+  assign irq_status_write = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_IRQ_STATUS);
+  assign irq_enable_write = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_IRQ_ENABLE);
+  assign ovf_flags_write  = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_OVF_FLAGS);
+  assign admit_err_write  = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_ADMIT_ERR);
+  assign part_err_write   = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_PART_ERR);
+  assign declared_write   = global_write_hit && global_word == GLOBAL_WORD_W'(GLOBAL_DECLARED);
+  assign enable_access    = pwrite && global_hit && global_word == GLOBAL_WORD_W'(GLOBAL_ENABLE);
+  assign commit_access    = pwrite && global_hit && global_word == GLOBAL_WORD_W'(GLOBAL_COMMIT);
 
   // --------------------------------------------------------------------------
   // Retire
@@ -254,19 +216,19 @@ module sal_control
   // --------------------------------------------------------------------------
   // Configuration and channel requests
   // --------------------------------------------------------------------------
-  logic [NUM_CHANNELS-1:0]                                 enable_accept;
-  logic [NUM_CHANNELS-1:0]                                 commit_accept;
-  logic [NUM_CHANNELS-1:0]                                 admit_refused;
-  logic [NUM_CHANNELS-1:0]                                 part_refused;
-  logic [NUM_CHANNELS-1:0]                                 pending;
-  logic [NUM_CHANNELS-1:0]                                 init_requested;
-  logic [NUM_CHANNELS-1:0][        RATE_W-1:0]             shadow_rate;
-  logic [NUM_CHANNELS-1:0][        RATE_W-1:0]             current_rate;
-  logic [  RATE_SUM_W-1:0]                                 rate_cap;
-  logic [NUM_CHANNELS-1:0][    CHAN_WORDS-1:0][DATA_W-1:0] chan_words;
-  logic [GLOBAL_WORDS-1:0][        DATA_W-1:0]             global_words;
-  logic [NUM_CHANNELS-1:0][SYMBOL_COUNT_W-1:0]             symbols;
-  logic [NUM_CHANNELS-1:0][SYMBOL_COUNT_W-1:0]             applied;
+  logic              [NUM_CHANNELS-1:0]                                enable_accept;
+  logic              [NUM_CHANNELS-1:0]                                commit_accept;
+  logic              [NUM_CHANNELS-1:0]                                admit_refused;
+  logic              [NUM_CHANNELS-1:0]                                part_refused;
+  logic              [NUM_CHANNELS-1:0]                                pending;
+  logic              [NUM_CHANNELS-1:0]                                init_requested;
+  logic              [NUM_CHANNELS-1:0][        RATE_W-1:0]            shadow_rate;
+  logic              [NUM_CHANNELS-1:0][        RATE_W-1:0]            current_rate;
+  logic              [  RATE_SUM_W-1:0]                                rate_cap;
+  logic              [NUM_CHANNELS-1:0][    CHAN_WORDS-1:0][REG_W-1:0] chan_words;
+  global_cfg_words_t                                                   global_words;
+  logic              [NUM_CHANNELS-1:0][SYMBOL_COUNT_W-1:0]            symbols;
+  logic              [NUM_CHANNELS-1:0][SYMBOL_COUNT_W-1:0]            applied;
 
   sal_control_regs #(
       .pick_t    (pick_t),
@@ -445,11 +407,11 @@ module sal_control
   // --------------------------------------------------------------------------
   // A read returns the registers as they stand in the completion cycle, so an
   // event in that cycle is seen by the next read.
-  logic [DATA_W-1:0] global_data;
-  logic [DATA_W-1:0] chan_data;
-  logic [DATA_W-1:0] symbol_data;
-  logic [DATA_W-1:0] seed_data;
-  logic [DATA_W-1:0] status_word;
+  logic [REG_W-1:0] global_data;
+  logic [REG_W-1:0] chan_data;
+  logic [REG_W-1:0] symbol_data;
+  logic [REG_W-1:0] seed_data;
+  logic [REG_W-1:0] status_word;
 
   always_comb begin
     status_word                  = '0;
@@ -464,21 +426,20 @@ module sal_control
   always_comb begin
     global_data = '0;
     case (int'(global_word))
-      REG_ID:         global_data = BLOCK_ID;
-      REG_ENABLE:     global_data = DATA_W'(enabled);
-      REG_PENDING:    global_data = DATA_W'(pending);
-      REG_LOCK:       global_data = DATA_W'(lock);
-      REG_BLOCKED:    global_data = DATA_W'(blocked);
-      REG_IRQ_STATUS: global_data = DATA_W'(irq_status_q);
-      REG_IRQ_ENABLE: global_data = DATA_W'(irq_enable_q);
-      REG_OVF_FLAGS:  global_data = DATA_W'(ovf_flags_q);
-      REG_ADMIT_ERR:  global_data = DATA_W'(admit_err_q);
-      REG_PART_ERR:   global_data = DATA_W'(part_err_q);
-      REG_DECLARED:   global_data = DATA_W'(declared_q);
+      GLOBAL_ID:         global_data = BLOCK_ID;
+      GLOBAL_ENABLE:     global_data = REG_W'(enabled);
+      GLOBAL_PENDING:    global_data = REG_W'(pending);
+      GLOBAL_LOCK:       global_data = REG_W'(lock);
+      GLOBAL_BLOCKED:    global_data = REG_W'(blocked);
+      GLOBAL_IRQ_STATUS: global_data = REG_W'(irq_status_q);
+      GLOBAL_IRQ_ENABLE: global_data = REG_W'(irq_enable_q);
+      GLOBAL_OVF_FLAGS:  global_data = REG_W'(ovf_flags_q);
+      GLOBAL_ADMIT_ERR:  global_data = REG_W'(admit_err_q);
+      GLOBAL_PART_ERR:   global_data = REG_W'(part_err_q);
+      GLOBAL_DECLARED:   global_data = REG_W'(declared_q);
       default: begin
-        if (int'(global_word) >= REG_RATE_CAP && int'(global_word) < REG_RATE_CAP + GLOBAL_WORDS)
-        begin
-          global_data = global_words[int'(global_word)-REG_RATE_CAP];
+        if (int'(global_word) >= GLOBAL_RATE_CAP && int'(global_word) <= GLOBAL_SEARCH) begin
+          global_data = global_words[int'(global_word)];
         end
       end
     endcase
@@ -489,11 +450,11 @@ module sal_control
     if (int'(chan_word) < CHAN_WORDS) begin
       chan_data = chan_words[channel][chan_word[$clog2(CHAN_WORDS)-1:0]];
     end else if (int'(chan_word) < CHAN_COUNTERS + NUM_COUNTERS) begin
-      chan_data = DATA_W'(counters[channel][int'(chan_word)-CHAN_COUNTERS]);
+      chan_data = REG_W'(counters[channel][int'(chan_word)-CHAN_COUNTERS]);
     end else begin
       case (int'(chan_word))
-        CHAN_MER:         chan_data = DATA_W'(mer[channel]);
-        CHAN_UPDATE_RATE: chan_data = DATA_W'(update_rate[channel]);
+        CHAN_MER:         chan_data = REG_W'(mer[channel]);
+        CHAN_UPDATE_RATE: chan_data = REG_W'(update_rate[channel]);
         CHAN_STATUS:      chan_data = status_word;
         default:          chan_data = '0;
       endcase

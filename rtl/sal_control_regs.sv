@@ -6,39 +6,34 @@ module sal_control_regs
   import sal_pkg::*;
 #(
     parameter type pick_t = sal_pkg::pick_t,
-    parameter type pick_ctl_t = sal_pkg::pick_ctl_t,
-    localparam int unsigned DATA_W = 32,
-    localparam int unsigned CFG_WORDS = 3,
-    localparam int unsigned CHAN_WORDS = 8,
-    localparam int unsigned GLOBAL_WORDS = 13,
-    localparam int unsigned SYMBOL_COUNT_W = 32
+    parameter type pick_ctl_t = sal_pkg::pick_ctl_t
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
-    input  logic      [      DATA_W-1:0]                                 write_data,
-    input  logic                                                         enable_write,
-    input  logic      [NUM_CHANNELS-1:0]                                 enable_accept,
-    input  logic      [NUM_CHANNELS-1:0]                                 commit_accept,
-    input  logic                                                         chan_reset_write,
-    input  logic                                                         reacq_write,
-    input  logic      [NUM_CHANNELS-1:0]                                 declared,
-    input  logic      [NUM_CHANNELS-1:0][     CFG_WORDS-1:0]             cfg_write,
-    input  logic      [NUM_CHANNELS-1:0]                                 part_write,
-    input  logic      [NUM_CHANNELS-1:0]                                 front_write,
-    input  logic      [GLOBAL_WORDS-1:0]                                 global_write,
-    input  pick_t                                                        pick,
-    output pick_ctl_t                                                    pick_ctl,
-    output sal_cfg_t                                                     cfg,
-    output chan_ctl_t                                                    chan_ctl,
-    output logic      [NUM_CHANNELS-1:0]                                 pending,
-    output logic      [NUM_CHANNELS-1:0]                                 init_requested,
-    output logic      [NUM_CHANNELS-1:0][        RATE_W-1:0]             shadow_rate,
-    output logic      [NUM_CHANNELS-1:0][        RATE_W-1:0]             current_rate,
-    output logic      [  RATE_SUM_W-1:0]                                 rate_cap,
-    output logic      [NUM_CHANNELS-1:0][    CHAN_WORDS-1:0][DATA_W-1:0] chan_words,
-    output logic      [GLOBAL_WORDS-1:0][        DATA_W-1:0]             global_words,
-    output logic      [NUM_CHANNELS-1:0][SYMBOL_COUNT_W-1:0]             symbols,
-    output logic      [NUM_CHANNELS-1:0][SYMBOL_COUNT_W-1:0]             applied
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
+    input  logic               [       REG_W-1:0]                                write_data,
+    input  logic                                                                 enable_write,
+    input  logic               [NUM_CHANNELS-1:0]                                enable_accept,
+    input  logic               [NUM_CHANNELS-1:0]                                commit_accept,
+    input  logic                                                                 chan_reset_write,
+    input  logic                                                                 reacq_write,
+    input  logic               [NUM_CHANNELS-1:0]                                declared,
+    input  logic               [NUM_CHANNELS-1:0][     CFG_WORDS-1:0]            cfg_write,
+    input  logic               [NUM_CHANNELS-1:0]                                part_write,
+    input  logic               [NUM_CHANNELS-1:0]                                front_write,
+    input  global_cfg_strobe_t                                                   global_write,
+    input  pick_t                                                                pick,
+    output pick_ctl_t                                                            pick_ctl,
+    output sal_cfg_t                                                             cfg,
+    output chan_ctl_t                                                            chan_ctl,
+    output logic               [NUM_CHANNELS-1:0]                                pending,
+    output logic               [NUM_CHANNELS-1:0]                                init_requested,
+    output logic               [NUM_CHANNELS-1:0][        RATE_W-1:0]            shadow_rate,
+    output logic               [NUM_CHANNELS-1:0][        RATE_W-1:0]            current_rate,
+    output logic               [  RATE_SUM_W-1:0]                                rate_cap,
+    output logic               [NUM_CHANNELS-1:0][    CHAN_WORDS-1:0][REG_W-1:0] chan_words,
+    output global_cfg_words_t                                                    global_words,
+    output logic               [NUM_CHANNELS-1:0][SYMBOL_COUNT_W-1:0]            symbols,
+    output logic               [NUM_CHANNELS-1:0][SYMBOL_COUNT_W-1:0]            applied
 );
 
   // --------------------------------------------------------------------------
@@ -73,29 +68,6 @@ module sal_control_regs
   localparam int unsigned SEARCH_EN = 0;
   localparam int unsigned SEARCH_RING = 1;
   localparam int unsigned SEARCH_START = 16;
-
-  // Channel words, read order
-  localparam int unsigned WORD_CFG0 = 0;
-  localparam int unsigned WORD_CFG1 = 1;
-  localparam int unsigned WORD_CFG2 = 2;
-  localparam int unsigned WORD_ACTIVE0 = 3;
-  localparam int unsigned WORD_PART = 6;
-  localparam int unsigned WORD_FRONT = 7;
-
-  // Global words from RATE_CAP upwards
-  localparam int unsigned GLOBAL_RATE_CAP = 0;
-  localparam int unsigned GLOBAL_BLOCK_TIMEOUT = 1;
-  localparam int unsigned GLOBAL_AGC_TARGET = 2;
-  localparam int unsigned GLOBAL_LOCK_VAR = 3;
-  localparam int unsigned GLOBAL_UNLOCK_VAR = 4;
-  localparam int unsigned GLOBAL_LOCK_PWR = 5;
-  localparam int unsigned GLOBAL_UNLOCK_PWR = 6;
-  localparam int unsigned GLOBAL_LOCK_MISC = 7;
-  localparam int unsigned GLOBAL_SAT_LIMIT = 8;
-  localparam int unsigned GLOBAL_AGC_FAST = 9;
-  localparam int unsigned GLOBAL_EQ_HOLD = 10;
-  localparam int unsigned GLOBAL_PLATEAU = 11;
-  localparam int unsigned GLOBAL_SEARCH = 12;
 
   // --------------------------------------------------------------------------
   // Reset values
@@ -150,16 +122,16 @@ module sal_control_regs
   // --------------------------------------------------------------------------
   // Word packing
   // --------------------------------------------------------------------------
-  function automatic logic [DATA_W-1:0] cfg_word(input chan_cfg_t value, input int unsigned word);
+  function automatic logic [REG_W-1:0] cfg_word(input chan_cfg_t value, input int unsigned word);
     cfg_word = '0;
     case (word)
-      WORD_CFG0: begin
+      CHAN_CFG0: begin
         cfg_word[CFG0_RATE+:RATE_W]           = value.rate;
         cfg_word[CFG0_QAM+:QAM_W]             = value.qam;
         cfg_word[CFG0_LOOP_MODE+:LOOP_MODE_W] = value.loop_mode;
         cfg_word[CFG0_AUTO_REACQ]             = value.auto_reacq;
       end
-      WORD_CFG1: begin
+      CHAN_CFG1: begin
         cfg_word[CFG1_MU_ACQ+:$bits(value.mu_acq)] = value.mu_acq;
         cfg_word[CFG1_MU_TRK+:$bits(value.mu_trk)] = value.mu_trk;
         cfg_word[CFG1_LEAK+:$bits(value.leak)]     = value.leak;
@@ -175,21 +147,21 @@ module sal_control_regs
   endfunction
 
   function automatic chan_cfg_t cfg_written(
-      input chan_cfg_t value, input logic [CFG_WORDS-1:0] select, input logic [DATA_W-1:0] data);
+      input chan_cfg_t value, input logic [CFG_WORDS-1:0] select, input logic [REG_W-1:0] data);
     cfg_written = value;
-    if (select[WORD_CFG0]) begin
+    if (select[CHAN_CFG0]) begin
       cfg_written.rate       = data[CFG0_RATE+:RATE_W];
       cfg_written.qam        = qam_e'(data[CFG0_QAM+:QAM_W]);
       cfg_written.loop_mode  = loop_mode_e'(data[CFG0_LOOP_MODE+:LOOP_MODE_W]);
       cfg_written.auto_reacq = data[CFG0_AUTO_REACQ];
     end
-    if (select[WORD_CFG1]) begin
+    if (select[CHAN_CFG1]) begin
       cfg_written.mu_acq  = data[CFG1_MU_ACQ+:$bits(value.mu_acq)];
       cfg_written.mu_trk  = data[CFG1_MU_TRK+:$bits(value.mu_trk)];
       cfg_written.leak    = data[CFG1_LEAK+:$bits(value.leak)];
       cfg_written.ref_tap = data[CFG1_REF_TAP+:TAP_IDX_W];
     end
-    if (select[WORD_CFG2]) begin
+    if (select[CHAN_CFG2]) begin
       cfg_written.loop_kp = data[CFG2_LOOP_KP+:$bits(value.loop_kp)];
       cfg_written.loop_ki = data[CFG2_LOOP_KI+:$bits(value.loop_ki)];
       cfg_written.acq_kp  = data[CFG2_ACQ_KP+:$bits(value.acq_kp)];
@@ -439,15 +411,15 @@ module sal_control_regs
       current_rate[c] = pending_q[c] ? pending_cfg_q[c].rate : active_q[c].rate;
       chan_words[c]   = '0;
       for (int unsigned word = 0; word < CFG_WORDS; word++) begin
-        chan_words[c][WORD_CFG0+word]    = cfg_word(shadow_q[c], word);
-        chan_words[c][WORD_ACTIVE0+word] = cfg_word(active_q[c], word);
+        chan_words[c][CHAN_CFG0+word]    = cfg_word(shadow_q[c], word);
+        chan_words[c][CHAN_ACTIVE0+word] = cfg_word(active_q[c], word);
       end
-      chan_words[c][WORD_PART][PART_BASE+:SAMPLE_ADDR_W] = static_q[c].part_base;
-      chan_words[c][WORD_PART][PART_SIZE+:PART_SIZE_W] = static_q[c].part_size;
-      chan_words[c][WORD_FRONT][FRONT_AGC_SHIFT+:$bits(static_q[c].agc_shift)] =
+      chan_words[c][CHAN_PART][PART_BASE+:SAMPLE_ADDR_W] = static_q[c].part_base;
+      chan_words[c][CHAN_PART][PART_SIZE+:PART_SIZE_W] = static_q[c].part_size;
+      chan_words[c][CHAN_FRONT][FRONT_AGC_SHIFT+:$bits(static_q[c].agc_shift)] =
           static_q[c].agc_shift;
-      chan_words[c][WORD_FRONT][FRONT_TR_KP+:$bits(static_q[c].tr_kp)] = static_q[c].tr_kp;
-      chan_words[c][WORD_FRONT][FRONT_TR_KI+:$bits(static_q[c].tr_ki)] = static_q[c].tr_ki;
+      chan_words[c][CHAN_FRONT][FRONT_TR_KP+:$bits(static_q[c].tr_kp)] = static_q[c].tr_kp;
+      chan_words[c][CHAN_FRONT][FRONT_TR_KI+:$bits(static_q[c].tr_ki)] = static_q[c].tr_ki;
     end
   end
 

@@ -7,11 +7,7 @@ module sal_counters
 #(
     parameter type retire_t = sal_pkg::retire_t,
     parameter type ingress_events_t = sal_pkg::ingress_events_t,
-    parameter type egress_events_t = sal_pkg::egress_events_t,
-    localparam int unsigned NUM_COUNTERS = 5,
-    localparam int unsigned COUNTER_W = 16,
-    localparam int unsigned MER_W = 30,
-    localparam int unsigned UPDATE_RATE_W = 10
+    parameter type egress_events_t = sal_pkg::egress_events_t
 ) (
     input  logic                                                                 clk,
     input  logic                                                                 rst_n,
@@ -29,13 +25,6 @@ module sal_counters
     output logic            [NUM_CHANNELS-1:0]                                   blocked,
     output logic                                                                 blocked_rise
 );
-
-  // Counter order, matching the channel register map
-  localparam int unsigned COUNT_OVERFLOW = 0;
-  localparam int unsigned COUNT_DISCARD = 1;
-  localparam int unsigned COUNT_DROP = 2;
-  localparam int unsigned COUNT_DECLARE = 3;
-  localparam int unsigned COUNT_SAT = 4;
 
   localparam logic [COUNTER_W-1:0] COUNTER_MAX = '1;
 

@@ -519,6 +519,70 @@ package sal_pkg;
   } seed_entry_t;
 
   // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  localparam int unsigned REG_W = 32;
+
+  // Global words, by byte offset divided by four
+  localparam int unsigned GLOBAL_ID = 0;
+  localparam int unsigned GLOBAL_ENABLE = 1;
+  localparam int unsigned GLOBAL_CHAN_RESET = 2;
+  localparam int unsigned GLOBAL_REACQ = 3;
+  localparam int unsigned GLOBAL_COMMIT = 4;
+  localparam int unsigned GLOBAL_PENDING = 5;
+  localparam int unsigned GLOBAL_LOCK = 6;
+  localparam int unsigned GLOBAL_BLOCKED = 7;
+  localparam int unsigned GLOBAL_IRQ_STATUS = 8;
+  localparam int unsigned GLOBAL_IRQ_ENABLE = 9;
+  localparam int unsigned GLOBAL_OVF_FLAGS = 10;
+  localparam int unsigned GLOBAL_ADMIT_ERR = 11;
+  localparam int unsigned GLOBAL_PART_ERR = 12;
+  localparam int unsigned GLOBAL_DECLARED = 13;
+  localparam int unsigned GLOBAL_RATE_CAP = 14;
+  localparam int unsigned GLOBAL_BLOCK_TIMEOUT = 15;
+  localparam int unsigned GLOBAL_AGC_TARGET = 16;
+  localparam int unsigned GLOBAL_LOCK_VAR = 17;
+  localparam int unsigned GLOBAL_UNLOCK_VAR = 18;
+  localparam int unsigned GLOBAL_LOCK_PWR = 19;
+  localparam int unsigned GLOBAL_UNLOCK_PWR = 20;
+  localparam int unsigned GLOBAL_LOCK_MISC = 21;
+  localparam int unsigned GLOBAL_SAT_LIMIT = 22;
+  localparam int unsigned GLOBAL_AGC_FAST = 23;
+  localparam int unsigned GLOBAL_EQ_HOLD = 24;
+  localparam int unsigned GLOBAL_PLATEAU = 25;
+  localparam int unsigned GLOBAL_SEARCH = 26;
+
+  // Channel words
+  localparam int unsigned CHAN_CFG0 = 0;
+  localparam int unsigned CHAN_CFG1 = 1;
+  localparam int unsigned CHAN_CFG2 = 2;
+  localparam int unsigned CHAN_ACTIVE0 = 3;
+  localparam int unsigned CHAN_PART = 6;
+  localparam int unsigned CHAN_FRONT = 7;
+  localparam int unsigned CHAN_COUNTERS = 8;
+  localparam int unsigned CHAN_MER = 13;
+  localparam int unsigned CHAN_UPDATE_RATE = 14;
+  localparam int unsigned CHAN_STATUS = 15;
+  localparam int unsigned CFG_WORDS = 3;
+  localparam int unsigned CHAN_WORDS = CHAN_COUNTERS;
+
+  // Counters from CHAN_COUNTERS upwards, and retire status widths
+  localparam int unsigned COUNT_OVERFLOW = 0;
+  localparam int unsigned COUNT_DISCARD = 1;
+  localparam int unsigned COUNT_DROP = 2;
+  localparam int unsigned COUNT_DECLARE = 3;
+  localparam int unsigned COUNT_SAT = 4;
+  localparam int unsigned NUM_COUNTERS = 5;
+  localparam int unsigned COUNTER_W = 16;
+  localparam int unsigned MER_W = 30;
+  localparam int unsigned UPDATE_RATE_W = 10;
+  localparam int unsigned SYMBOL_COUNT_W = 32;
+
+  // Global configuration words, indexed by word
+  typedef logic [GLOBAL_SEARCH:GLOBAL_RATE_CAP] global_cfg_strobe_t;
+  typedef logic [GLOBAL_SEARCH:GLOBAL_RATE_CAP][REG_W-1:0] global_cfg_words_t;
+
+  // --------------------------------------------------------------------------
   // Per-channel events counted by Control
   // --------------------------------------------------------------------------
   typedef struct packed {
