@@ -403,10 +403,10 @@ the README.
      - A declaring symbol of channel 0 with a ``sat_count`` of 5 and a window
        end retired in the channel's reset cycle. It set ``DECLARED`` bit 0 and
        ``IRQ_STATUS`` bit 3, raised ``irq``, added to ``CNT_DECLARE`` and
-       ``CNT_SAT`` and replaced ``MER`` and ``UPDATE_RATE``, and the context
-       took its state. Control and the context tested only the generation,
-       which advances at the end of the reset cycle, while the search capture
-       and egress already dropped such a symbol.
+       ``CNT_SAT`` and replaced ``MER`` and ``UPDATE_RATE``. Control and the
+       context's state write tested only the generation, which advances at
+       the end of the reset cycle, while the search capture and egress
+       already dropped such a symbol.
      - medium
      - One rule in the package decides whether a retire is live (valid, of
        the current generation and not in its channel's reset cycle), and
