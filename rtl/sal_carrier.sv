@@ -116,14 +116,14 @@ module sal_carrier
     epoch_t                 epoch;
     qam_e                   qam;
     loop_mode_e             loop_mode;
-    logic [3:0]             power_shift;
+    logic [PWR_SHIFT_W-1:0] power_shift;
     logic [VAR_SHIFT_W-1:0] variance_shift;
     logic                   pi_mode;
     logic                   increment;
     logic                   power_statistic;
     logic                   plateau_armed;
-    logic [3:0]             loop_kp;
-    logic [4:0]             loop_ki;
+    logic [LOOP_KP_W-1:0]   loop_kp;
+    logic [LOOP_KI_W-1:0]   loop_ki;
     logic                   seed_symbol;
     logic                   capturing;
     logic [SEARCH_D_W-1:0]  capture_symbol;
@@ -158,7 +158,7 @@ module sal_carrier
   logic                         slot_pi_mode;
   logic                         slot_power_statistic;
   logic                         slot_hold;
-  logic       [            3:0] slot_power_shift;
+  logic       [PWR_SHIFT_W-1:0] slot_power_shift;
   logic       [VAR_SHIFT_W-1:0] slot_variance_shift;
 
   assign slot_mode = slot.ctl.cfg.loop_mode;
@@ -317,16 +317,16 @@ module sal_carrier
   // ==========================================================================
   // Every read returns the whole header, and each uses only some fields.
   // verilator lint_off UNUSEDSIGNAL
-  header_t                      update_header;
-  header_t                      retire_header;
+  header_t                       update_header;
+  header_t                       retire_header;
   // verilator lint_on UNUSEDSIGNAL
-  qam_e                         slice_qam;
-  qam_e                         slice_qam_q;
-  logic        [           3:0] power_shift_q;
-  logic signed [EPS_MEAN_W-1:0] trial_lag_q;
-  seed_entry_t                  seed_entry;
-  logic                         seed_current_q;
-  bin_t                         seed_bin_q;
+  qam_e                          slice_qam;
+  qam_e                          slice_qam_q;
+  logic        [PWR_SHIFT_W-1:0] power_shift_q;
+  logic signed [ EPS_MEAN_W-1:0] trial_lag_q;
+  seed_entry_t                   seed_entry;
+  logic                          seed_current_q;
+  bin_t                          seed_bin_q;
 
   assign update_header = header_read[READ_UPDATE];
   assign retire_header = header_read[READ_RETIRE];
@@ -477,13 +477,13 @@ module sal_carrier
   // ==========================================================================
   // Phase loop and lock detector
   // ==========================================================================
-  chan_state_t        symbol_state;
-  chan_state_t        next_state;
-  chan_state_t        retire_state;
-  logic               declare;
-  logic               window_end;
-  logic        [29:0] window_pwr;
-  logic        [ 9:0] window_flags;
+  chan_state_t                  symbol_state;
+  chan_state_t                  next_state;
+  chan_state_t                  retire_state;
+  logic                         declare;
+  logic                         window_end;
+  logic        [  PWR256_W-1:0] window_pwr;
+  logic        [FLAG_SUM_W-1:0] window_flags;
 
   always_comb begin
     symbol_state            = update_header.state;
@@ -539,8 +539,8 @@ module sal_carrier
   decided_t                                retire_decided_q;
   logic           [       SAT_COUNT_W-1:0] retire_sat_count_q;
   logic                                    retire_window_end_q;
-  logic           [                  29:0] retire_window_pwr_q;
-  logic           [                   9:0] retire_window_flags_q;
+  logic           [          PWR256_W-1:0] retire_window_pwr_q;
+  logic           [        FLAG_SUM_W-1:0] retire_window_flags_q;
   logic                                    retire_declare_q;
 
   logic                                    capture_valid_q;
@@ -960,7 +960,7 @@ module sal_carrier
     check_trial_neg_q <= {check_trial_neg_q[1], trial_power_neg_q[TRIAL_HOLD]};
   end
 
-  assign check_window_short = &check_start.win_count[5:0];
+  assign check_window_short = &check_start.win_count[SHORT_WINDOW_W-1:0];
   assign trial_pos_expected = (TRIAL_SUM_W + 1)'(check_start.trial_pos64)
                               + (TRIAL_SUM_W + 1)'(check_trial_pos_q[2]);
   assign trial_neg_expected = (TRIAL_SUM_W + 1)'(check_start.trial_neg64)

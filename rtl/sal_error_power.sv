@@ -7,13 +7,13 @@ module sal_error_power
 #(
     parameter int unsigned POWER_W = ERR_POWER_W
 ) (
-    input  logic                clk,
+    input  logic                    clk,
     // Cycle 0
-    input  cplx_t               error,
+    input  cplx_t                   error,
     // Cycle 2: power shift of the constellation
-    input  logic  [        3:0] power_shift,
+    input  logic  [PWR_SHIFT_W-1:0] power_shift,
     // Cycle 3, registered: min((error.i^2 + error.q^2) >> power_shift, 2^POWER_W - 1)
-    output logic  [POWER_W-1:0] error_power
+    output logic  [    POWER_W-1:0] error_power
 );
 
   // --------------------------------------------------------------------------

@@ -21,8 +21,8 @@ module sal_lock_detector
     input  logic                          power_statistic,
     input  logic                          plateau_armed,
     input  logic        [VAR_SHIFT_W-1:0] variance_shift,
-    input  logic        [            3:0] loop_kp,
-    input  logic        [            4:0] loop_ki,
+    input  logic        [  LOOP_KP_W-1:0] loop_kp,
+    input  logic        [  LOOP_KI_W-1:0] loop_ki,
     input  angle_t                        phi,
     input  logic signed [    ANGLE_W-1:0] eps,
     input  logic        [    POWER_W-1:0] error_power,
@@ -36,8 +36,8 @@ module sal_lock_detector
     output chan_state_t                   next_state,
     output logic                          declare,
     output logic                          window_end,
-    output logic        [           29:0] window_pwr,
-    output logic        [            9:0] window_flags
+    output logic        [   PWR256_W-1:0] window_pwr,
+    output logic        [ FLAG_SUM_W-1:0] window_flags
 );
 
   // --------------------------------------------------------------------------
@@ -52,7 +52,6 @@ module sal_lock_detector
   localparam int unsigned AGE_FIELD_W = $bits(state.age);
   localparam int unsigned HORIZON_W = $bits(thresholds.plateau_horizon);
   localparam int unsigned SAT_SUM_W = $bits(state.sat_sum);
-  localparam int unsigned FLAG_SUM_W = $bits(state.flag_sum);
   localparam int unsigned RUN_W = $bits(state.lock_run);
   localparam int unsigned ACQ_W = $bits(state.acq_windows);
   localparam int unsigned LOCK_VAR_W = $bits(thresholds.lock_var);

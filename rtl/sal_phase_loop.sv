@@ -5,8 +5,8 @@
 module sal_phase_loop
   import sal_pkg::*;
 #(
-    parameter int unsigned KP_W = 4,
-    parameter int unsigned KI_W = 5
+    parameter int unsigned KP_W = LOOP_KP_W,
+    parameter int unsigned KI_W = LOOP_KI_W
 ) (
     input  logic                      clk,
     input  logic                      rst_n,

@@ -21,6 +21,8 @@ package sal_pkg;
   localparam int unsigned PHASE_W = 24;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned PHASOR_W = 16;
+  localparam int unsigned LOOP_KP_W = 4;
+  localparam int unsigned LOOP_KI_W = 5;
 
   localparam int unsigned NUM_TAPS = 48;
   localparam int unsigned ROW_TAPS = 16;
@@ -59,6 +61,7 @@ package sal_pkg;
 
   // Lock detector and start-up aids
   localparam int unsigned PWR256_W = 30;
+  localparam int unsigned FLAG_SUM_W = 10;
   localparam int unsigned PWR_HIST_DEPTH = 4;
   localparam int unsigned SHORT_WINDOW_W = 6;  // 64-symbol lock windows
   localparam int unsigned AGE_W = 12;
@@ -163,24 +166,26 @@ package sal_pkg;
   } init_e;
 
   // Grid unit, Sato beta and levels per axis, indexed by qam_e
-  localparam logic [Z_W-1:0] QAM_GRID[5] = '{
+  localparam int unsigned NUM_QAM = 5;
+
+  localparam logic [Z_W-1:0] QAM_GRID[NUM_QAM] = '{
       Z_W'(2862),
       Z_W'(2024),
       Z_W'(1397),
       Z_W'(1000),
       Z_W'(694)
   };
-  localparam logic [Z_W-1:0] QAM_BETA[5] = '{
+  localparam logic [Z_W-1:0] QAM_BETA[NUM_QAM] = '{
       Z_W'(7155),
       Z_W'(8096),
       Z_W'(7334),
       Z_W'(7455),
       Z_W'(7374)
   };
-  localparam logic [LEVEL_W:0] QAM_LEVELS[5] = '{5'd4, 5'd6, 5'd8, 5'd12, 5'd16};
+  localparam logic [LEVEL_W:0] QAM_LEVELS[NUM_QAM] = '{5'd4, 5'd6, 5'd8, 5'd12, 5'd16};
 
   // Ring index scale per constellation, round(2^32 / (8 G^2))
-  localparam logic [RING_K_W-1:0] QAM_RING_K[5] = '{
+  localparam logic [RING_K_W-1:0] QAM_RING_K[NUM_QAM] = '{
       RING_K_W'(66),
       RING_K_W'(131),
       RING_K_W'(275),
@@ -191,7 +196,7 @@ package sal_pkg;
   // Ring weights of the fourth power: 2'b01 is +1, 2'b11 is -1, 2'b00 is 0.
   // Ring r holds the points with |a|^2 = 8r + 2 grid units squared, and its
   // weight is the sign of the sum of Re(a^4) over them.
-  typedef logic [4:0][NUM_RINGS-1:0][1:0] ring_sign_table_t;
+  typedef logic [NUM_QAM-1:0][NUM_RINGS-1:0][1:0] ring_sign_table_t;
 
   function automatic ring_sign_table_t ring_sign_table();
     ring_sign_table_t weights;
@@ -200,8 +205,8 @@ package sal_pkg;
     int               magnitude;
     int               real_part;
     bit               corner;
-    for (int code = 0; code < 5; code++) begin
-      levels = (code == 0) ? 4 : (code == 1) ? 6 : (code == 2) ? 8 : (code == 3) ? 12 : 16;
+    for (int code = 0; code < NUM_QAM; code++) begin
+      levels = int'(QAM_LEVELS[code]);
       for (int ring = 0; ring < NUM_RINGS; ring++) begin
         sums[ring] = 0;
       end
@@ -226,11 +231,12 @@ package sal_pkg;
 
   // Decision-error power shift per constellation, to 32-QAM grid units
   localparam int unsigned ERR_POWER_W = 21;
-  localparam logic [3:0] QAM_PWR_SHIFT[5] = '{4'd11, 4'd10, 4'd9, 4'd8, 4'd7};
+  localparam int unsigned PWR_SHIFT_W = 4;
+  localparam logic [PWR_SHIFT_W-1:0] QAM_PWR_SHIFT[NUM_QAM] = '{4'd11, 4'd10, 4'd9, 4'd8, 4'd7};
 
   // Eps-variance shift per constellation, to the scale of 16- and 32-QAM
   localparam int unsigned VAR_SHIFT_W = 2;
-  localparam logic [VAR_SHIFT_W-1:0] QAM_VAR_SHIFT[5] = '{2'd0, 2'd0, 2'd1, 2'd2, 2'd3};
+  localparam logic [VAR_SHIFT_W-1:0] QAM_VAR_SHIFT[NUM_QAM] = '{2'd0, 2'd0, 2'd1, 2'd2, 2'd3};
 
   // --------------------------------------------------------------------------
   // Data types
@@ -272,10 +278,10 @@ package sal_pkg;
     logic [3:0]           leak;
     logic [TAP_IDX_W-1:0] ref_tap;
     loop_mode_e           loop_mode;
-    logic [3:0]           loop_kp;
-    logic [4:0]           loop_ki;
-    logic [3:0]           acq_kp;
-    logic [4:0]           acq_ki;
+    logic [LOOP_KP_W-1:0] loop_kp;
+    logic [LOOP_KI_W-1:0] loop_ki;
+    logic [LOOP_KP_W-1:0] acq_kp;
+    logic [LOOP_KI_W-1:0] acq_ki;
     logic                 auto_reacq;
   } chan_cfg_t;
 
@@ -294,7 +300,7 @@ package sal_pkg;
     logic [23:0]               lock_var;
     logic [25:0]               unlock_var;
     logic [27:0]               lock_pwr;
-    logic [29:0]               unlock_pwr;
+    logic [PWR256_W-1:0]       unlock_pwr;
     logic [3:0]                plateau_shift;
     logic [15:0]               sat_limit;
     logic [7:0]                acq_timeout;
@@ -414,7 +420,7 @@ package sal_pkg;
     logic [PWR_HIST_DEPTH-1:0][PWR256_W-1:0] pwr_hist;
     logic [AGE_W-1:0]                        age;
     logic [15:0]                             sat_sum;
-    logic [9:0]                              flag_sum;
+    logic [FLAG_SUM_W-1:0]                   flag_sum;
     logic [1:0]                              lock_run;
     logic [1:0]                              bad_run;
     logic [1:0]                              trial_run;
@@ -475,8 +481,8 @@ package sal_pkg;
     logic [1:0]             flags;
     logic [SAT_COUNT_W-1:0] sat_count;
     logic                   window_end;
-    logic [29:0]            window_pwr;
-    logic [9:0]             window_flags;
+    logic [PWR256_W-1:0]    window_pwr;
+    logic [FLAG_SUM_W-1:0]  window_flags;
     logic                   declare;
   } retire_t;
 

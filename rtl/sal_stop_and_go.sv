@@ -7,20 +7,20 @@ module sal_stop_and_go
 #(
     parameter int unsigned POWER_W = ERR_POWER_W
 ) (
-    input  logic                clk,
+    input  logic                    clk,
     // Cycle 0
-    input  cplx_t               z,
-    input  cplx_t               phasor,
-    input  cplx_t               decision,
-    input  cplx_t               beta,
-    input  logic                hold,
+    input  cplx_t                   z,
+    input  cplx_t                   phasor,
+    input  cplx_t                   decision,
+    input  cplx_t                   beta,
+    input  logic                    hold,
     // Cycle 3, registered: gated error and flags {q, i}
-    output cplx_t               gated_error,
-    output logic  [        1:0] flags,
+    output cplx_t                   gated_error,
+    output logic  [            1:0] flags,
     // Cycle 5: power shift of the constellation
-    input  logic  [        3:0] power_shift,
+    input  logic  [PWR_SHIFT_W-1:0] power_shift,
     // Cycle 6, registered: min((e.i^2 + e.q^2) >> power_shift, 2^POWER_W - 1)
-    output logic  [POWER_W-1:0] error_power
+    output logic  [    POWER_W-1:0] error_power
 );
 
   // --------------------------------------------------------------------------

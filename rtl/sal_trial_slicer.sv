@@ -7,18 +7,18 @@ module sal_trial_slicer
 #(
     parameter int unsigned POWER_W = ERR_POWER_W
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // Cycle -2: gain-one lag, zero in PI form
-    input  logic signed [EPS_MEAN_W-1:0] lag,
+    input  logic signed [ EPS_MEAN_W-1:0] lag,
     // Cycle 0
-    input  qam_e                         qam,
-    input  cplx_t                        zd,
+    input  qam_e                          qam,
+    input  cplx_t                         zd,
     // Cycle 7
-    input  logic        [           3:0] power_shift,
+    input  logic        [PWR_SHIFT_W-1:0] power_shift,
     // Cycle 8, registered: decision-error power of Z' turned by +-18 degrees less the lag
-    output logic        [   POWER_W-1:0] power_pos,
-    output logic        [   POWER_W-1:0] power_neg
+    output logic        [    POWER_W-1:0] power_pos,
+    output logic        [    POWER_W-1:0] power_neg
 );
 
   // --------------------------------------------------------------------------
