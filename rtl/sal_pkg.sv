@@ -486,13 +486,6 @@ package sal_pkg;
     logic                   declare;
   } retire_t;
 
-  typedef struct packed {
-    logic    valid;
-    chan_t   channel;
-    gen_t    gen;
-    symbol_t symbol;
-  } egress_req_t;
-
   // --------------------------------------------------------------------------
   // Frequency search
   // --------------------------------------------------------------------------
