@@ -19,8 +19,8 @@ module sal_eq_update_lane
     output logic               clamp_q
 );
 
-  localparam int unsigned PROD_W = ERR_W + T2_W;
-  localparam int unsigned SUM_W = PROD_W + 1;
+  localparam int unsigned PRODUCT_W = ERR_W + T2_W;
+  localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned BIAS_W = (1 << MU_W) - 1;
   localparam int unsigned ROUND_W = ((SUM_W > BIAS_W) ? SUM_W : BIAS_W) + 1;
   localparam int unsigned KEEP_W = TAP_W + 1;
@@ -45,25 +45,25 @@ module sal_eq_update_lane
   // --------------------------------------------------------------------------
   // The zero is signed on purpose: an unsigned '0 would make the conditional
   // unsigned and turn the arithmetic shift into a logical one.
-  logic signed [ TAP_W-1:0] leak_i;
-  logic signed [ TAP_W-1:0] leak_q;
-  logic signed [PROD_W-1:0] prod_ii_q;
-  logic signed [PROD_W-1:0] prod_qq_q;
-  logic signed [PROD_W-1:0] prod_qi_q;
-  logic signed [PROD_W-1:0] prod_iq_q;
-  logic signed [KEEP_W-1:0] keep_i_q;
-  logic signed [KEEP_W-1:0] keep_q_q;
+  logic signed [    TAP_W-1:0] leak_i;
+  logic signed [    TAP_W-1:0] leak_q;
+  logic signed [PRODUCT_W-1:0] product_ii_q;
+  logic signed [PRODUCT_W-1:0] product_qq_q;
+  logic signed [PRODUCT_W-1:0] product_qi_q;
+  logic signed [PRODUCT_W-1:0] product_iq_q;
+  logic signed [   KEEP_W-1:0] keep_i_q;
+  logic signed [   KEEP_W-1:0] keep_q_q;
 
   assign leak_i = (leak == '0) ? TAP_ZERO : ($signed(tap.i) >>> leak);
   assign leak_q = (leak == '0) ? TAP_ZERO : ($signed(tap.q) >>> leak);
 
   always_ff @(posedge clk) begin
-    prod_ii_q <= PROD_W'($signed(error.i)) * PROD_W'($signed(sample.i));
-    prod_qq_q <= PROD_W'($signed(error.q)) * PROD_W'($signed(sample.q));
-    prod_qi_q <= PROD_W'($signed(error.q)) * PROD_W'($signed(sample.i));
-    prod_iq_q <= PROD_W'($signed(error.i)) * PROD_W'($signed(sample.q));
-    keep_i_q  <= KEEP_W'($signed(tap.i)) - KEEP_W'(leak_i);
-    keep_q_q  <= KEEP_W'($signed(tap.q)) - KEEP_W'(leak_q);
+    product_ii_q <= PRODUCT_W'($signed(error.i)) * PRODUCT_W'($signed(sample.i));
+    product_qq_q <= PRODUCT_W'($signed(error.q)) * PRODUCT_W'($signed(sample.q));
+    product_qi_q <= PRODUCT_W'($signed(error.q)) * PRODUCT_W'($signed(sample.i));
+    product_iq_q <= PRODUCT_W'($signed(error.i)) * PRODUCT_W'($signed(sample.q));
+    keep_i_q     <= KEEP_W'($signed(tap.i)) - KEEP_W'(leak_i);
+    keep_q_q     <= KEEP_W'($signed(tap.q)) - KEEP_W'(leak_q);
   end
 
   // --------------------------------------------------------------------------
@@ -75,8 +75,8 @@ module sal_eq_update_lane
   logic signed [KEEP_W-1:0] keep_q_sum_q;
 
   always_ff @(posedge clk) begin
-    sum_i_q      <= SUM_W'(prod_ii_q) + SUM_W'(prod_qq_q);
-    sum_q_q      <= SUM_W'(prod_qi_q) - SUM_W'(prod_iq_q);
+    sum_i_q      <= SUM_W'(product_ii_q) + SUM_W'(product_qq_q);
+    sum_q_q      <= SUM_W'(product_qi_q) - SUM_W'(product_iq_q);
     keep_i_sum_q <= keep_i_q;
     keep_q_sum_q <= keep_q_q;
   end

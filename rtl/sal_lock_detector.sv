@@ -172,7 +172,7 @@ module sal_lock_detector
   logic                           power_statistic_1_q;
   logic                           plateau_armed_1_q;
   logic                           auto_mode_1_q;
-  logic                           seed_allowed_1_q;
+  logic                           gain_one_mode_1_q;
   logic                           trk_mode_1_q;
   logic                           fold_1_q;
   logic signed [  FIX_BASE_W-1:0] fix_base_1_q;
@@ -230,7 +230,7 @@ module sal_lock_detector
     power_statistic_1_q <= power_statistic;
     plateau_armed_1_q   <= plateau_armed;
     auto_mode_1_q       <= loop_mode == LOOP_AUTO;
-    seed_allowed_1_q    <= loop_mode == LOOP_AUTO_GAIN1;
+    gain_one_mode_1_q   <= loop_mode == LOOP_AUTO_GAIN1;
     trk_mode_1_q        <= loop_mode == LOOP_TRK;
     fold_1_q            <= fold_positive || fold_negative;
     fix_base_1_q        <= fix_base;
@@ -304,7 +304,7 @@ module sal_lock_detector
   logic                           window_long_2_q;
   logic                           power_statistic_2_q;
   logic                           auto_mode_2_q;
-  logic                           seed_allowed_2_q;
+  logic                           gain_one_mode_2_q;
   logic                           trk_mode_2_q;
   logic        [ VAR_SHIFT_W-1:0] variance_shift_2_q;
   logic signed [  EPS_MEAN_W-1:0] eps_mean_2_q;
@@ -338,7 +338,7 @@ module sal_lock_detector
     window_long_2_q       <= window_long_1_q;
     power_statistic_2_q   <= power_statistic_1_q;
     auto_mode_2_q         <= auto_mode_1_q;
-    seed_allowed_2_q      <= seed_allowed_1_q;
+    gain_one_mode_2_q     <= gain_one_mode_1_q;
     trk_mode_2_q          <= trk_mode_1_q;
     variance_shift_2_q    <= variance_shift_1_q;
     eps_mean_2_q          <= saturate_mean(mean);
@@ -431,9 +431,9 @@ module sal_lock_detector
 
   // A declaration wins over a lock on the same symbol
   assign clear_runs = declare || lock_now;
-  assign seed_integ = !declare && window_short_2_q && seed_allowed_2_q && !state_2_q.tracking
+  assign seed_integ = !declare && window_short_2_q && gain_one_mode_2_q && !state_2_q.tracking
                     && !seed_applied_2_q;
-  assign start_tracking = !declare && lock_now && (auto_mode_2_q || seed_allowed_2_q);
+  assign start_tracking = !declare && lock_now && (auto_mode_2_q || gain_one_mode_2_q);
   assign lock_run_final = clear_runs ? '0 : lock_run;
   assign bad_run_final = clear_runs ? '0 : bad_run;
   assign trial_run_final = declare ? '0 : trial_run;

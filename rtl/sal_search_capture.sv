@@ -72,7 +72,7 @@ module sal_search_capture
     weighted_t i;
   } weighted_pair_t;
 
-  // round() and satN() of the algorithm
+  // Rounding shift and signed clamp
   function automatic logic signed [POWER4_W-1:0] round_shift(
       input logic signed [POWER4_W-1:0] value, input int unsigned shift);
     return (value + (POWER4_W'(1) <<< (shift - 1))) >>> shift;
