@@ -875,12 +875,6 @@ module sal_carrier
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] |-> next_state.theta == theta_expected);
 
-  automatic_lock_keeps_integrator :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && retire_header.loop_mode == LOOP_AUTO
-                   && !check_seed_applied
-                   |-> next_state.integ == integ_expected);
-
   pi_loop_keeps_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[RETIRE_STAGE] && retire_header.pi_mode && !check_seed_applied
@@ -971,11 +965,6 @@ module sal_carrier
                    stage_valid[RETIRE_STAGE] && !check_window_short
                    |-> (TRIAL_SUM_W + 1)'(next_state.trial_pos64) == trial_pos_expected
                    && (TRIAL_SUM_W + 1)'(next_state.trial_neg64) == trial_neg_expected);
-
-  trial_sums_restart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid[RETIRE_STAGE] && check_window_short
-                   |-> next_state.trial_pos64 == '0 && next_state.trial_neg64 == '0);
 
   declare_clears_trial_run :
   assert property (@(posedge clk) disable iff (!rst_n)

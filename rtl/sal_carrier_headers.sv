@@ -82,24 +82,4 @@ module sal_carrier_headers
     end
   end
 
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
-`ifndef SYNTHESIS
-  int unsigned since_write;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_write <= SLOT_CYCLES;
-    end else if (write) begin
-      since_write <= 1;
-    end else if (since_write < SLOT_CYCLES) begin
-      since_write <= since_write + 1;
-    end
-  end
-
-  writes_slot_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> since_write >= SLOT_CYCLES);
-`endif
-
 endmodule

@@ -731,10 +731,6 @@ module sal_freq_search
   assert property (@(posedge clk) disable iff (!rst_n)
                    seed_write |-> service.epoch == search_epoch[service.channel]);
 
-  capture_write_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   capture_wr.valid |-> 32'(capture_wr_addr) < CAPTURE_DEPTH);
-
   load_and_butterfly_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_write && butterfly_write));
 

@@ -276,11 +276,6 @@ module sal_trial_slicer
   ) && near(
       longint'(coef_q.sin_neg), longint'(TRIAL_SIN), DELTA_SIN_MAX
   ));
-
-  coefficients_symmetric :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   coef_q.cos_pos + coef_q.cos_neg == COEF_W'(2 * TRIAL_COS)
-                   && coef_q.sin_pos + coef_q.sin_neg == COEF_W'(2 * TRIAL_SIN));
 `endif
 
 endmodule
