@@ -384,13 +384,15 @@ loop and lock detector then produce the next state, and the symbol retires.
 Every choice that depends only on the channel's state and configuration is
 made at slot start and carried in the slot header: the loop form and its
 gains, the lock statistic of the mode, the equalizer hold (``age`` against
-``EQ_HOLD``) and whether the plateau rule is armed. The arming test is written
-as ``acq_windows * 256 >= EQ_HOLD + PLATEAU_ARM + H * 256``, two additions and
-one compare, which is the algorithm's condition without a subtraction that can
-go negative. The decision-error power is shifted by the constellation's
-``PWR_SHIFT`` and clamped in one extra stage of the flag pipeline, which uses
-two of the spare cycles before the pending update is needed, so the retire
-latency of 27 cycles and the turnaround of 33 are unchanged. The state array
+``EQ_HOLD``) and whether the plateau rule is armed. The arming test subtracts
+``H`` from ``acq_windows`` in a field one bit wider. A borrow means that fewer
+than ``H`` windows have passed and leaves the rule disarmed, and otherwise the
+difference times 256 is compared with ``EQ_HOLD + PLATEAU_ARM``. This is the
+algorithm's condition in one subtraction, one addition and one compare. The
+decision-error power is shifted by the constellation's ``PWR_SHIFT`` and
+clamped in one extra stage of the flag pipeline, which uses two of the spare
+cycles before the pending update is needed, so the retire latency of 27 cycles
+and the turnaround of 33 are unchanged. The state array
 grew by 102 bits per channel for ``pwr_hist`` and ``age``, and by 58 bits more
 for the rotated-grid statistic (``trial_pos64`` and ``trial_neg64`` of 28 bits
 each and the 2-bit ``trial_run``), and by 12 bits more for the gain-one lag
