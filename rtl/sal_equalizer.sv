@@ -442,6 +442,27 @@ module sal_equalizer
 
   writeback_only_for_row :
   assert property (@(posedge clk) disable iff (!rst_n) row_wb.valid |-> |writeback_history);
+
+  // Stop-and-go flags of the slot each row belongs to
+  logic slot_flagged_q;
+  logic row_flagged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_flagged_q <= 1'b0;
+    end else if (slot.valid) begin
+      slot_flagged_q <= slot.state.pend_flags != '0;
+    end
+  end
+
+  assign row_flagged = slot.valid ? slot.state.pend_flags != '0 : slot_flagged_q;
+
+  taps_kept_without_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_rd.valid && !row_flagged |-> ##WRITEBACK_STAGE
+                   row_wb.data.taps == $past(
+      row_rd.data.taps, WRITEBACK_STAGE
+  ));
 `endif
 
 endmodule
