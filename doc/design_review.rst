@@ -164,6 +164,9 @@ the README.
      - Both flags are stored with the pending update, and neither the LMS term
        nor the leakage is applied when both are clear.
      - ``sal_engine`` (both-flags-clear symbols checked against the model)
+       and an equalizer assertion, on in every test that builds the
+       equalizer, that the rows of such a slot are written back with their
+       taps unchanged
    * - 19
      - A decision-error power level cannot arm the plateau rule, because a
        72-degree state and the unequalized start have nearly the same power.
