@@ -489,6 +489,14 @@ top_search_stale_ARGS := +test=search_stale +seed=25 +stim=$(BUILD_DIR)/stim/sea
 $(BUILD_DIR)/top_search_stale/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/search_stale/done FORCE
 	$(call top_traffic,top_search_stale,search_stale)
 
+# Restarts while requests are queued and in service, with no lock required
+TESTS += top_search_restart
+top_search_restart_ARGS := +test=search_restart +seed=28 +stim=$(BUILD_DIR)/stim/search_restart \
+  +out=$(BUILD_DIR)/top_search_restart
+$(BUILD_DIR)/top_search_restart/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/search_restart/done \
+  FORCE
+	$(call top_traffic,top_search_restart,search_restart)
+
 # Seed and lock on one symbol. The Python model first confirms on the
 # stimulus that every channel locks on its seed symbol at this start age, and
 # the top level then runs the case against the class model.

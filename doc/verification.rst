@@ -269,6 +269,19 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        past its seed symbol or has run 6,500 symbols past its last
        initialization without one. Each case's landing is printed against
        its window
+   * - ``top_search_restart``
+     - five channels whose captures end in consecutive slots in channel
+       order. Channel 0 is reset while its request is between FFT stages,
+       and channels 2 and 3 are reacquired and reset while their requests
+       wait behind that of channel 1. Each restart must land inside its
+       window, and the run ends once channels 1 and 4 have picked their
+       seed symbols. Every symbol matches the model, ``SEED`` matches it,
+       the seed symbol of a served channel seeds exactly when the channel
+       was unlocked at its start, a restarted channel's seed-table entry is
+       not written before its new capture ends, and no sample is dropped
+       (``OVF_FLAGS``, ``CNT_OVERFLOW`` and ``CNT_DROP`` read zero, and
+       ``CNT_DISCARD`` counts only the samples sent in a reset cycle). Lock
+       is not required
    * - ``top_seed_lock``
      - six echo-free 64- and 128-QAM channels in AUTO_GAIN1 at 89.5 to
        114 kHz of both signs, each of which first locks at symbol 1,855, with
@@ -356,12 +369,12 @@ tests of the known-issue list are left out, because they stop on their first
 failed check before the coverage data is written.
 Exclusions, each with its reason, are in ``dv/coverage/exclusions.txt``, and
 cover points that no written test reaches yet are in ``dv/coverage/unmet.txt``.
-The cover points of the top level include a completed search capture and a
-seed applied to an unlocked channel. A request made stale while it waits or
-while it is in service is not a top-level cover point, because no test of the
-coverage set reinitializes a channel at that moment for sure. The
-``sal_freq_search`` testbench makes such requests on purpose (47 in its
-fixed-seed run) and checks each of them.
+The cover points of the top level include a completed search capture, a
+seed applied to an unlocked channel, a stale request skipped at the head of
+the queue and a stale request given up between FFT stages. ``top_search_restart``
+reaches both stale cases for sure, and the ``sal_freq_search`` testbench
+makes many more such requests (47 in its fixed-seed run) and checks each of
+them.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the RTL and runs the row's test. The rows are deliberate test bugs, drawn once

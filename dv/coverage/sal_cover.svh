@@ -85,6 +85,12 @@ cover_seed_applied :
 cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
   harness.dut.retire.valid && harness.dut.retire.state.seeded
   && !cover_was_seeded[harness.dut.retire.channel]);
+cover_stale_request_dropped :
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.u_freq_search.request_drop);
+cover_stale_service_given_up :
+cover property (@(posedge harness.clk) disable iff (!harness.rst_n)
+  harness.dut.u_freq_search.fft_abort);
 
 // ============================================================================
 // Egress, resets and credits

@@ -100,7 +100,8 @@ function automatic bit acq_profile();
     "qam": case_name = "acq_qam";
     "qam_set": case_name = "qam_set";
     "false_hiqam": case_name = "false_hiqam";
-    "noise_hiqam", "declare_gain1", "acq_lag72", "false_conv", "search_backlog", "search_stale":
+    "noise_hiqam", "declare_gain1", "acq_lag72", "false_conv", "search_backlog", "search_stale",
+        "search_restart":
     case_name = test_name;
     default: return 1'b0;
   endcase
@@ -200,7 +201,7 @@ function automatic void acq_configure();
       end
     end
     "noise_hiqam", "declare_gain1", "acq_lag72", "false_conv": lock_configure();
-    "search_backlog", "search_stale": search_configure();
+    "search_backlog", "search_stale", "search_restart": search_configure();
     "edge": begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         acq_start_mode[c] = acq_edge_mode();

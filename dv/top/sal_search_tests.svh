@@ -65,6 +65,15 @@ localparam longint unsigned STALE_HELD = 256;
 localparam longint unsigned STALE_DECLARE_TIMEOUT = 200000;
 localparam longint unsigned STALE_SETTLE_CHECK = 1024;
 
+// Restart cases. The capture read is taken as at most SEARCH_READ_MAX
+// cycles, so a restart landing between the read and the earliest start of
+// the last stage finds the request between two FFT stages. The queued
+// restarts land before the full service ahead of them can have ended.
+localparam longint unsigned SEARCH_READ_MAX = 64'(CAPTURE_WORDS) + 8;
+localparam longint unsigned SEARCH_LAST_STAGE_MIN = 64'(CAPTURE_WORDS) + 7 * 64'(SEARCH_N / 2);
+localparam longint unsigned RESTART_QUEUED_AT = 200;
+localparam longint unsigned RESTART_QUEUED_STEP = 100;
+
 typedef enum int unsigned {
   STALE_ENABLE,
   STALE_RESET,
@@ -105,7 +114,7 @@ int unsigned search_seen;
 longint search_irq_cycle;
 
 function automatic bit search_is_test();
-  return test_name inside {"search_backlog", "search_stale"};
+  return test_name inside {"search_backlog", "search_stale", "search_restart"};
 endfunction
 
 // ==========================================================================
@@ -116,7 +125,9 @@ endfunction
 // one initialization kind per channel: in service on channels 0 to 5 (the
 // declaration at queue position 0, landing just after S), during the
 // capture on 6 to 9 and, as a second case after their first, on 6 and 7,
-// and queued on 10 to 15.
+// and queued on 10 to 15. search_restart resets channel 0 while its request
+// is in service, reacquires channel 2 and resets channel 3 while theirs are
+// queued, and serves channels 1 and 4.
 function automatic void search_configure();
   stale_kind_e service[6] = '{
       STALE_DECLARE,
@@ -159,6 +170,27 @@ function automatic void search_configure();
           stim[c].part = {16'(GROUP_PART_SIZE), 16'(GROUP_PART_SIZE * c)};
         end
         if (c == BACKLOG_STALE) begin
+          acq_role[c] = ROLE_MODE_PATH;
+        end
+      end
+      "search_restart": begin
+        search_member[c] = 1'b1;
+        case (c)
+          0: begin
+            stale_when[c] = STALE_IN_SERVICE;
+            stale_kind[c] = STALE_RESET;
+          end
+          2: begin
+            stale_when[c] = STALE_IN_QUEUE;
+            stale_kind[c] = STALE_REACQ;
+          end
+          3: begin
+            stale_when[c] = STALE_IN_QUEUE;
+            stale_kind[c] = STALE_RESET;
+          end
+          default: ;
+        endcase
+        if (stale_when[c] != STALE_NONE) begin
           acq_role[c] = ROLE_MODE_PATH;
         end
       end
@@ -615,11 +647,20 @@ function automatic void search_check_seeded(input int unsigned channel);
       board.trace[channel][at].state.seed_bin));
 endfunction
 
+// A restarted channel must hold no seed from the search it gave up
+function automatic void search_check_restarted(input int unsigned channel);
+  if (board.model[channel].state().seeded) begin
+    acq_fail($sformatf("channel %0d seeded although its search restarted", channel));
+  end
+endfunction
+
 // ==========================================================================
 // Samples accepted
 // ==========================================================================
 // The models are fed every sample that s_axis transfers, so each of them
-// must also have reached its partition. The overflow interrupt is enabled
+// must also have reached its partition. CNT_DISCARD may count only the
+// samples sent to a channel in its reset cycle or while it was disabled.
+// The overflow interrupt is enabled
 // beside the declaration one. irq rising while neither the block's retires
 // nor the models have declared can only be an overflow, and the test stops
 // there rather than at the symbols that the dropped sample spoils.
@@ -678,8 +719,13 @@ task automatic search_check_no_drops(input bit all_counters);
     end
     if (all_counters) begin
       apb_read(chan_reg(c, REG_CNT_DISCARD), data);
-      if (data != 0) begin
-        acq_fail($sformatf("CNT_DISCARD of channel %0d reads %0d", c, data));
+      if (64'(data) != reset_samples[c] + board.ignored_samples[c]) begin
+        acq_fail($sformatf(
+                 "CNT_DISCARD of channel %0d reads %0d, %0d samples sent in a reset cycle or while disabled",
+                 c,
+                 data,
+                 reset_samples[c] + board.ignored_samples[c]
+                 ));
       end
       apb_read(chan_reg(c, REG_CNT_DROP), data);
       if (data != 0) begin
@@ -687,6 +733,12 @@ task automatic search_check_no_drops(input bit all_counters);
       end
     end
   end
+endtask
+
+task automatic search_begin();
+  search_check_reset_registers();
+  acq_start();
+  search_watch_irq();
 endtask
 
 // ==========================================================================
@@ -709,9 +761,7 @@ task automatic test_search_backlog();
   string how;
   real per_symbol;
 
-  search_check_reset_registers();
-  acq_start();
-  search_watch_irq();
+  search_begin();
   search_align(BACKLOG_CHANNEL, BACKLOG_LEAD, 1'b0);
 
   // The first request is in service, then made stale
@@ -780,9 +830,7 @@ task automatic test_search_backlog();
       search_check_seeded(c);
     end
   end
-  if (board.model[BACKLOG_STALE].state().seeded) begin
-    acq_fail($sformatf("channel %0d seeded although its search restarted", BACKLOG_STALE));
-  end
+  search_check_restarted(BACKLOG_STALE);
 endtask
 
 // ==========================================================================
@@ -905,6 +953,31 @@ task automatic stale_apply(input int unsigned channel, input stale_kind_e kind,
   $display("STALE ch%02d %s %s landed at cycle %0d", channel, kind.name(), when.name(), landed);
 endtask
 
+// Applies the case of each channel in order at its cycle in at, earliest
+// first
+task automatic stale_land_in_order(input longint unsigned at[NUM_CHANNELS], input int order[$]);
+  longint unsigned landed;
+  order.sort() with (at[item]);
+  foreach (order[k]) begin
+    if (cycle < at[order[k]]) begin
+      wait_cycle(at[order[k]]);
+    end
+    stale_apply(order[k], stale_kind[order[k]], stale_when[order[k]], landed);
+  end
+endtask
+
+// Landing of one case against its window, in cycles after the first S
+// except for a case during the capture, whose window is in symbols of age
+function automatic void stale_show_place(input stale_case_t record, input longint unsigned t0,
+                                         input longint unsigned low, input longint unsigned high,
+                                         input string how);
+  $display(
+      "PLACE ch%02d %s %s: position %0d, landed %0d cycles after the first S (age %0d), window %0d to %0d, %s",
+      record.channel, record.kind.name(), record.when.name(), search_position[record.channel],
+      record.landed - longint'(t0), record.age, record.when == STALE_IN_CAPTURE ? low : low - t0,
+      record.when == STALE_IN_CAPTURE ? high : high - t0, how);
+endfunction
+
 // A channel is settled once it has shown lock for STALE_HELD symbols past
 // its seed symbol, or once its model has run ACQ_LOCK_LIMIT symbols past its
 // last initialization with no lock, which no later symbol can mend.
@@ -982,9 +1055,7 @@ task automatic test_search_stale();
     second_done[c] = !stale_has_second[c];
     settled[c] = stim[c] == null;
   end
-  search_check_reset_registers();
-  acq_start();
-  search_watch_irq();
+  search_begin();
 
   // During the capture, and the divergence of the declaring group members
   // just past the window start before S
@@ -1045,13 +1116,7 @@ task automatic test_search_stale();
       stale_apply(c, STALE_DECLARE, STALE_IN_SERVICE, landed);
     end
   end
-  order.sort() with (at[item]);
-  foreach (order[k]) begin
-    if (cycle < at[order[k]]) begin
-      wait_cycle(at[order[k]]);
-    end
-    stale_apply(order[k], stale_kind[order[k]], stale_when[order[k]], landed);
-  end
+  stale_land_in_order(at, order);
 
   // Second cases during the capture, and every channel settled
   do begin
@@ -1117,12 +1182,7 @@ task automatic test_search_stale();
         end
       end
     endcase
-    $display(
-        "PLACE ch%02d %s %s: position %0d, landed %0d cycles after the first S (age %0d), window %0d to %0d, %s",
-        stale_cases[k].channel, stale_cases[k].kind.name(), stale_cases[k].when.name(),
-        search_position[stale_cases[k].channel], stale_cases[k].landed - longint'(t0),
-        stale_cases[k].age, stale_cases[k].when == STALE_IN_CAPTURE ? low : low - t0,
-        stale_cases[k].when == STALE_IN_CAPTURE ? high : high - t0, how);
+    stale_show_place(stale_cases[k], t0, low, high, how);
     placed += how == "exact" ? 1 : 0;
     if (how == "outside the capture") begin
       acq_fail($sformatf(
@@ -1166,11 +1226,169 @@ task automatic test_search_stale();
   end
 endtask
 
+// ==========================================================================
+// Restarts landing on queued and served requests
+// ==========================================================================
+// From its restart until its new capture ends, the seed-table entry of a
+// restarted channel may be cleared but never written. The entries are
+// taken at the first S retire, when no request has yet been served. The
+// engine's skipped and given-up requests are counted.
+bit restart_watching;
+seed_entry_t restart_entry[NUM_CHANNELS];
+longint unsigned restart_skipped;
+longint unsigned restart_given_up;
+
+task automatic restart_watch();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    restart_entry[c] = harness.dut.seed_table[c];
+  end
+  restart_skipped  = 0;
+  restart_given_up = 0;
+  restart_watching = 1'b1;
+  fork
+    begin
+      while (restart_watching) begin
+        @(tick);
+        restart_skipped += harness.dut.u_freq_search.request_drop === 1'b1 ? 1 : 0;
+        restart_given_up += harness.dut.u_freq_search.fft_abort === 1'b1 ? 1 : 0;
+        for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+          if (stale_when[c] == STALE_NONE || search_age(c) > SEARCH_CAPTURE_END) begin
+            continue;
+          end
+          if (harness.dut.seed_table[c] !== restart_entry[c] && harness.dut.seed_table[c].valid !== 1'b0)
+              begin
+            acq_fail($sformatf(
+                     "channel %0d seed-table entry written in cycle %0d, its request was made stale",
+                     c,
+                     cycle
+                     ));
+          end
+          restart_entry[c] = harness.dut.seed_table[c];
+        end
+      end
+    end
+  join_none
+endtask
+
+// A restart in service must land between the capture read and the last
+// stage of the first request. A queued one must land after its request is
+// queued and before the full services ahead of it can have ended.
+function automatic void restart_check_places(input longint unsigned t0);
+  longint unsigned low;
+  longint unsigned high;
+  longint unsigned retire;
+  int unsigned served;
+  int unsigned channel;
+  string how;
+
+  foreach (stale_cases[k]) begin
+    channel = stale_cases[k].channel;
+    retire  = search_s_retire[channel];
+    if (stale_cases[k].when == STALE_IN_SERVICE) begin
+      low  = retire + SEARCH_PATH_MAX + SEARCH_READ_MAX;
+      high = search_position[channel] == 0 ? retire + SEARCH_LAST_STAGE_MIN : low;
+    end else begin
+      served = 0;
+      for (int unsigned d = 0; d < NUM_CHANNELS; d++) begin
+        if (search_member[d] && stale_when[d] == STALE_NONE
+            && search_position[d] < search_position[channel]) begin
+          served++;
+        end
+      end
+      low  = retire + SEARCH_PATH_MAX;
+      high = t0 + 64'(served) * SEARCH_SERVICE_MIN;
+    end
+    how = "exact";
+    if (stale_cases[k].landed <= longint'(low) || stale_cases[k].landed >= longint'(high)) begin
+      how = "outside its window";
+      acq_fail($sformatf(
+               "channel %0d %s landed outside its window while %s",
+               channel,
+               stale_cases[k].kind.name(),
+               stale_cases[k].when.name()
+               ));
+    end
+    stale_show_place(stale_cases[k], t0, low, high, how);
+  end
+endfunction
+
+// Five captures end in consecutive slots in channel order. Channel 0 is
+// reset while its request is between FFT stages, and channels 2 and 3 are
+// reacquired and reset while their requests wait behind channel 1. The run
+// ends once channels 1 and 4 have picked their seed symbols. Every symbol
+// is checked against the model, and lock is not required.
+task automatic test_search_restart();
+  longint unsigned t0;
+  longint unsigned at[NUM_CHANNELS];
+  longint unsigned waits;
+  int unsigned queued;
+  int order[$];
+  bit pending;
+
+  search_begin();
+  search_align(NUM_CHANNELS, 0, 1'b1);
+  t0 = search_first_retire();
+  restart_watch();
+
+  // Restarts, queued ones first
+  queued = 0;
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    at[c] = 0;
+    if (stale_when[c] == STALE_IN_SERVICE) begin
+      at[c] = search_s_retire[c] + (SEARCH_PATH_MAX + SEARCH_READ_MAX + SEARCH_LAST_STAGE_MIN) / 2
+          - stale_lead(stale_kind[c]);
+      order.push_back(c);
+    end else if (stale_when[c] == STALE_IN_QUEUE) begin
+      at[c] = t0 + RESTART_QUEUED_AT + RESTART_QUEUED_STEP * 64'(queued) -
+          stale_lead(stale_kind[c]);
+      queued++;
+      order.push_back(c);
+    end
+  end
+  stale_land_in_order(at, order);
+
+  // Seed symbols of the served channels
+  waits = 0;
+  do begin
+    @(tick);
+    waits++;
+    pending = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (search_member[c] && stale_when[c] == STALE_NONE && search_age(c) <= SEARCH_SEED_AGE) begin
+        pending = 1'b1;
+      end
+    end
+    if (waits > SEARCH_GATE_TIMEOUT) begin
+      fail("the served channels never reached their seed symbols");
+    end
+  end while (pending);
+  search_stop_sources();
+  acq_finish();
+  restart_watching = 1'b0;
+  search_check_no_drops(1'b1);
+
+  restart_check_places(t0);
+  $display("MEASURE search requests skipped %0d, given up %0d, restarts queued %0d, in service %0d",
+           restart_skipped, restart_given_up, queued, order.size() - queued);
+  search_check_seed_registers();
+  for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+    if (stim[c] == null) begin
+      continue;
+    end
+    if (stale_when[c] == STALE_NONE) begin
+      search_check_seeded(c);
+    end else begin
+      search_check_restarted(c);
+    end
+  end
+endtask
+
 task automatic search_test(output bit handled);
   handled = 1'b1;
   case (test_name)
     "search_backlog": test_search_backlog();
     "search_stale": test_search_stale();
+    "search_restart": test_search_restart();
     default: handled = 1'b0;
   endcase
   if (handled && acq_failures != 0) begin
