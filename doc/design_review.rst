@@ -354,7 +354,9 @@ the README.
        current, so a stale read never meets a new capture write and the RAM
        needs no collision exemption, which the plan had allowed.
      - ``sal_freq_search`` (stale requests queued and in service),
-       ``top_search_stale`` (fails on one late lock, see the README)
+       ``top_search_restart`` (two requests skipped in the queue, one given
+       up in service), ``top_search_stale`` (fails on one late lock, see the
+       README)
    * - 35
      - An acquisition timeout of 8,192 symbols could restart 128- and
        256-QAM runs, which may take 13,000 symbols, and every restart now

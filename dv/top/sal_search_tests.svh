@@ -660,10 +660,10 @@ endfunction
 // The models are fed every sample that s_axis transfers, so each of them
 // must also have reached its partition. CNT_DISCARD may count only the
 // samples sent to a channel in its reset cycle or while it was disabled.
-// The overflow interrupt is enabled
-// beside the declaration one. irq rising while neither the block's retires
-// nor the models have declared can only be an overflow, and the test stops
-// there rather than at the symbols that the dropped sample spoils.
+// The overflow interrupt is enabled beside the declaration one. irq rising
+// while neither the block's retires nor the models have declared can only
+// be an overflow, and the test stops there rather than at the symbols that
+// the dropped sample spoils.
 function automatic longint unsigned search_model_declares();
   longint unsigned total;
   total = 0;
