@@ -271,9 +271,9 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        its window
    * - ``top_search_restart``
      - five channels whose captures end in consecutive slots in channel
-       order. Channel 0 is reset while its request is between FFT stages,
-       and channels 2 and 3 are reacquired and reset while their requests
-       wait behind that of channel 1. Each restart must land inside its
+       order. Channel 0 is reacquired while its request is between FFT
+       stages, and channels 2 and 3 are reacquired and reset while their
+       requests wait behind that of channel 1. Each restart must land inside its
        window, and the run ends once channels 1 and 4 have picked their
        seed symbols. Every symbol matches the model, ``SEED`` matches it,
        the seed symbol of a served channel seeds exactly when the channel

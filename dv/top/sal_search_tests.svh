@@ -125,9 +125,9 @@ endfunction
 // one initialization kind per channel: in service on channels 0 to 5 (the
 // declaration at queue position 0, landing just after S), during the
 // capture on 6 to 9 and, as a second case after their first, on 6 and 7,
-// and queued on 10 to 15. search_restart resets channel 0 while its request
-// is in service, reacquires channel 2 and resets channel 3 while theirs are
-// queued, and serves channels 1 and 4.
+// and queued on 10 to 15. search_restart reacquires channel 0 while its
+// request is in service, reacquires channel 2 and resets channel 3 while
+// theirs are queued, and serves channels 1 and 4.
 function automatic void search_configure();
   stale_kind_e service[6] = '{
       STALE_DECLARE,
@@ -178,7 +178,7 @@ function automatic void search_configure();
         case (c)
           0: begin
             stale_when[c] = STALE_IN_SERVICE;
-            stale_kind[c] = STALE_RESET;
+            stale_kind[c] = STALE_REACQ;
           end
           2: begin
             stale_when[c] = STALE_IN_QUEUE;
@@ -1313,10 +1313,10 @@ function automatic void restart_check_places(input longint unsigned t0);
 endfunction
 
 // Five captures end in consecutive slots in channel order. Channel 0 is
-// reset while its request is between FFT stages, and channels 2 and 3 are
-// reacquired and reset while their requests wait behind channel 1. The run
-// ends once channels 1 and 4 have picked their seed symbols. Every symbol
-// is checked against the model, and lock is not required.
+// reacquired while its request is between FFT stages, and channels 2 and 3
+// are reacquired and reset while their requests wait behind channel 1. The
+// run ends once channels 1 and 4 have picked their seed symbols. Every
+// symbol is checked against the model, and lock is not required.
 task automatic test_search_restart();
   longint unsigned t0;
   longint unsigned at[NUM_CHANNELS];
