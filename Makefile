@@ -539,6 +539,14 @@ $(BUILD_DIR)/top_seed_lock/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/st
 	fi
 	@echo "[test] top_seed_lock: $$(cat $@)"
 
+# Exact mirror pairs in AUTO_GAIN1 with the search off, from a full
+# initialization. The first window's eps sums of each pair must cancel within
+# the bound of the detector's rounding.
+TESTS += top_mirror
+top_mirror_ARGS := +test=mirror +seed=28 +stim=$(BUILD_DIR)/stim/mirror +out=$(BUILD_DIR)/top_mirror
+$(BUILD_DIR)/top_mirror/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mirror/done FORCE
+	$(call top_traffic,top_mirror,mirror)
+
 TESTS += top_paper
 top_paper_ARGS := +test=paper +seed=16 +stim=$(BUILD_DIR)/stim/paper +out=$(BUILD_DIR)/top_paper \
   +max_cycles=2000000
@@ -752,7 +760,7 @@ SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
 # Tests that fail on a known issue of the README. They run and report like
 # every other test, and their failure is printed but does not fail the target.
-KNOWN_FAILING := top_false_acq top_declare_gain1 top_acq_lag72 top_mode_change top_search_stale
+KNOWN_FAILING := top_false_acq top_declare_gain1 top_acq_lag72 top_mode_change top_search_stale top_mirror
 
 # The top-level builds take longest, so they are started first. Make starts
 # a target whose prerequisites were still running only after every other

@@ -332,6 +332,23 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        integrator, and the seed applied and the lock taken on the seed
        symbol with the integrator equal to the seed of the peak bin and no
        window mean. Both signs of bin must occur
+   * - ``top_mirror``
+     - six exact mirror pairs of echo-free 32-QAM at 22 dB and 85 to 131 kHz,
+       each case on an even channel and its complex conjugate (offset
+       negated) on the next, in AUTO_GAIN1 with the search off for 1,200
+       symbols from a full initialization. Every symbol and every retire
+       record match the model. On the model's trace the first
+       ``ref_tap / 2 + 1`` symbols have a zero equalizer output and ``eps``
+       zero, the decisions of the two members at symbol 63 are mirrored, and
+       their eps sums over the first window have opposite signs and add to
+       at most ``2^16 / (2 pi) * (asin(|Za - conj(Zb)| / |Za|) + ea + eb) +
+       2 T``. The sum is the two loop phases after the window, which cancel
+       except for the mirror error of symbol 63, because a gain-one phase
+       after a symbol is that symbol's angle. ``Z`` is the equalizer output
+       at symbol 63, and ``e`` is each member's ``deps`` of the algorithm
+       specification, section 9.2, with ``asin(P)`` for the phasor and 0.5
+       for ``dZd``. The former zero-input angle puts about seven quarter
+       turns (114,688) into the sum
    * - ``top_paper``
      - ACQ mode for 20,000 symbols: every output symbol matches the model, and
        the model's phase accumulator equals the running sum of its detector

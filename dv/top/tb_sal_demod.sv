@@ -1450,7 +1450,7 @@ module tb_sal_demod;
         sink.credit_gap_percent = 20;
       end
       default: begin
-        if (!acq_profile() && !scenario_profile() && !seed_profile()) begin
+        if (!acq_profile() && !scenario_profile() && !seed_profile() && !mirror_profile()) begin
           $fatal(1, "FAIL: unknown test '%s'", test_name);
         end
       end
@@ -1700,6 +1700,7 @@ module tb_sal_demod;
 
     reset_block();
     seed_prepare();
+    mirror_prepare();
     enable_channels();
     $display("test %s seed %0d stimulus %s channels 0x%04h", test_name, seed, stim_dir, enabled);
     if (test_name inside {"smoke", "mix16", "solo"}) begin
@@ -1733,6 +1734,9 @@ module tb_sal_demod;
             seed_test(handled);
           end
           if (!handled) begin
+            mirror_test(handled);
+          end
+          if (!handled) begin
             scenario_test(handled);
           end
           if (!handled) begin
@@ -1754,6 +1758,7 @@ module tb_sal_demod;
   `include "sal_scenario_tests.svh"
   `include "sal_search_tests.svh"
   `include "sal_seed_tests.svh"
+  `include "sal_mirror_tests.svh"
 
 `ifdef SAL_COVER
   `include "sal_cover.svh"
