@@ -414,12 +414,11 @@ of the imaginary part of the unit vector ``u / |u|``::
 
 ``eps`` is a 16-bit binary angle in ``[-16384, 16384]``.
 
-When ``x`` and ``y`` are both zero, ``eps`` is zero and the CORDIC result is
-not used. The delay line is empty after a full initialization, so the first
-``ref_tap / 2 + 1`` symbols of a channel have a zero equalizer output. The
-vectoring above would turn such an input to 14,587 (80.1 degrees), and the
-first window's mean would then pull both AUTO loops towards positive
-offsets.
+A zero input (``x`` and ``y`` both zero) is not treated apart, and the
+vectoring turns it to 14,587 (80.1 degrees). The delay line is empty after a
+full initialization, so the first ``ref_tap / 2 + 1`` symbols of a channel
+have a zero equalizer output, and their angles pull the first window's mean
+of both AUTO loops towards positive offsets.
 
 4.6 Phase Loop
 --------------
