@@ -23,7 +23,8 @@ hand (findings 31 to 35), and that review also corrected the tests of
 findings 1 and 19. The top-level tests of the search found findings 36 and
 37. A read of the admission RTL found finding 38. Finding 39 was found in
 the RTL, where the units disagreed on a symbol retiring in its channel's
-reset cycle. Each row below is a fault
+reset cycle. Exact mirror pairs on the bit-exact model found finding 40.
+Each row below is a fault
 that the reviewers showed with a failing case, the fix now in the design and
 the test or run that covers it. A finding without a fix is a known issue of
 the README.
@@ -439,3 +440,20 @@ the README.
        context, egress and search capture are checked only by their
        assertions in the top-level tests, which were not shown to reach
        this case.
+   * - 40
+     - The vectoring CORDIC of the detector turns a zero input to 14,587
+       (80.1 degrees). The delay line is empty after a full initialization,
+       so the first ``ref_tap / 2 + 1`` symbols have a zero equalizer output,
+       and the first window's mean pulls both AUTO loops towards positive
+       offsets. On exact mirror pairs of echo-free 32-QAM at 22 dB and 80 to
+       131 kHz (a case and its complex conjugate), the member with the
+       positive offset locked first on the bit-exact model in 20 of 24 pairs
+       and the other in 1 in AUTO_GAIN1, and 21 against 1 in AUTO.
+     - medium
+     - None in this release. A zero eps for a zero input was built and run:
+       it raised the acquisition sets to 46 of 48, but ``top_acquire``,
+       ``top_false_hiqam`` and ``top_seed_lock`` failed and ``make ser``
+       moved from 0.16 to 0.34 dB from the floating-point model, past its
+       0.3 dB limit, so the rule was left out.
+     - ``top_mirror`` (six mirror pairs whose first-window eps sums must
+       cancel within the detector's rounding, a known failure)
