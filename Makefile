@@ -700,6 +700,22 @@ qam: $(BUILD_DIR)/top_smoke/status $(foreach case,$(QAM_SETS) $(QAM_CASES),$(BUI
 	done
 	@echo "qam: every symbol matches the model"
 
+# Enable refusals of single channels and of one write enabling several, with
+# an ENABLE write in the first accepting cycle after reset
+TESTS += top_enable_rules
+top_enable_rules_ARGS := +test=enable_rules +seed=28 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_enable_rules
+$(BUILD_DIR)/top_enable_rules/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
+	$(call top_traffic,top_enable_rules,enable_rules)
+
+# Per-channel resets of a backlogged channel, the write swept over 40
+# consecutive cycles after its pick, its registers read after each reset
+TESTS += top_reset_sweep
+top_reset_sweep_ARGS := +test=reset_sweep +seed=29 +stim=$(BUILD_DIR)/stim/mix16 \
+  +out=$(BUILD_DIR)/top_reset_sweep
+$(BUILD_DIR)/top_reset_sweep/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
+	$(call top_traffic,top_reset_sweep,reset_sweep)
+
 # Constrained-random scenarios, one test per seed, each drawing its channels,
 # partitions, sink and events from the seed
 RANDOM_SEEDS := 1 2 3 4 5 6
@@ -738,7 +754,7 @@ SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
 # Tests that fail on a known issue of the README. They run and report like
 # every other test, and their failure is printed but does not fail the target.
-KNOWN_FAILING := top_false_acq top_declare_gain1 top_acq_lag72 top_mode_change top_search_stale
+KNOWN_FAILING := top_false_acq top_declare_gain1 top_acq_lag72 top_mode_change top_search_stale top_enable_rules
 
 # The top-level builds take longest, so they are started first. Make starts
 # a target whose prerequisites were still running only after every other

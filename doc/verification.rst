@@ -191,6 +191,33 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        and ``m_axis_tready`` low, ``CNT_OVERFLOW`` of every channel equal to a
        partition model and ``OVF_FLAGS`` set for all sixteen, and each channel
        identical to a fresh model after its reset
+   * - ``top_enable_rules``
+     - enables refused and admitted under traffic, each outcome read in
+       ``ENABLE``, ``STATUS``, ``ADMIT_ERR``, ``PART_ERR`` and ``IRQ_STATUS``.
+       An ``ENABLE`` write in the first accepting cycle after reset is
+       refused for the reset rate of zero. Single channels are tried at
+       partitions of 15 and 16 words, ending at word 2,049 and 2,048 and
+       overlapping an enabled partition, at ``RATE_MIN`` and ``RATE_MAX``
+       and one code outside each, over ``RATE_CAP``, and with a bad rate and
+       a bad partition together. One write enabling five channels, one of
+       them with a partition of 15 words, is refused as a whole when another
+       has a rate over ``RATE_MAX``, when their sum is one over ``RATE_CAP``
+       and when it is at the cap, and accepted at the cap once the partition
+       is restored. After each group the refused channels send nothing, count
+       their samples in ``CNT_DISCARD`` and read zero in ``SYMBOLS``, and
+       every admitted channel matches the model. The error bit of a channel
+       refused only because another channel of its write fails is not
+       stated, so it is printed and not checked. One case fails (see the
+       README)
+   * - ``top_reset_sweep``
+     - per-channel resets of a backlogged 8 Msym/s channel whose write starts
+       0 to 39 cycles after one of its picks, with a sample forced into the
+       reset cycle. The channel's samples are held from the write until its
+       registers have been read, so ``SYMBOLS``, ``SEED``, ``CNT_OVERFLOW``
+       and ``CNT_DROP`` must read zero, ``CNT_DISCARD`` the samples of the
+       reset cycles, ``STATUS`` enabled with an initialization pending and
+       nothing blocked or committed. The resets must land at 33 or more
+       distinct offsets after a pick, and every channel matches the model
    * - ``top_global_reset``
      - ``rst_n`` twice at 96 Msym/s, ports idle in reset and in the cycle
        after it, a held sample and an APB write in the first accepting cycle,
@@ -337,9 +364,9 @@ section 5, is reached by the tests below.
    * - retiring symbol finds its queue full
      - ``top_slow_sink``
    * - enable or commit over admission
-     - ``regs_admission``
+     - ``regs_admission``, ``top_enable_rules``
    * - enable with an invalid partition
-     - ``regs_partition``
+     - ``regs_partition``, ``top_enable_rules``
    * - write to ``PART`` of an enabled channel
      - ``regs_partition``
    * - tap saturation
@@ -350,9 +377,10 @@ section 5, is reached by the tests below.
    * - APB access to an unmapped address
      - ``regs_map``
    * - ``rst_n`` asserted
-     - ``regs_reset``, ``top_global_reset``
+     - ``regs_reset``, ``top_global_reset``, ``top_enable_rules``
    * - per-channel reset
-     - ``top_chan_reset``, ``top_isolation``, ``top_random_*``
+     - ``top_chan_reset``, ``top_isolation``, ``top_random_*``,
+       ``top_reset_sweep``
 
 3 Proofs, Coverage and Mutants
 ==============================

@@ -1450,7 +1450,8 @@ module tb_sal_demod;
         sink.credit_gap_percent = 20;
       end
       default: begin
-        if (!acq_profile() && !scenario_profile() && !seed_profile()) begin
+        if (!acq_profile() && !scenario_profile() && !seed_profile() && !rules_profile()
+            && !sweep_profile()) begin
           $fatal(1, "FAIL: unknown test '%s'", test_name);
         end
       end
@@ -1700,7 +1701,11 @@ module tb_sal_demod;
 
     reset_block();
     seed_prepare();
-    enable_channels();
+    if (rules_is_test()) begin
+      enabled = '0;
+    end else begin
+      enable_channels();
+    end
     $display("test %s seed %0d stimulus %s channels 0x%04h", test_name, seed, stim_dir, enabled);
     if (test_name inside {"smoke", "mix16", "solo"}) begin
       run_traffic();
@@ -1736,6 +1741,12 @@ module tb_sal_demod;
             scenario_test(handled);
           end
           if (!handled) begin
+            rules_test(handled);
+          end
+          if (!handled) begin
+            sweep_test(handled);
+          end
+          if (!handled) begin
             fail("no sequence for this test");
           end
         end
@@ -1754,6 +1765,8 @@ module tb_sal_demod;
   `include "sal_scenario_tests.svh"
   `include "sal_search_tests.svh"
   `include "sal_seed_tests.svh"
+  `include "sal_enable_tests.svh"
+  `include "sal_reset_sweep_tests.svh"
 
 `ifdef SAL_COVER
   `include "sal_cover.svh"

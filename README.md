@@ -302,6 +302,12 @@ frequency search and are released as they stand, with their best figures.
   dropped. Channel 1, enabled while its request is in service, is seeded
   with bin 116 for its offset of -100 kHz and neither locks nor is declared
   within 6,500 symbols of the enable.
+- `top_enable_rules` fails on one case. A write enabling five channels
+  whose rates sum to exactly `RATE_CAP`, refused because one of them has a
+  15-word partition, sets the `ADMIT_ERR` bits of the other four, whose
+  admission passed, and `IRQ_STATUS` bit 1, while the interface defines
+  those bits as a refusal by admission. The partition channel itself reads
+  `PART_ERR`, as specified.
 - The front end and the scheduler serve backlogged channels first (design
   review finding 36). That every mix within the admission rules is served
   at every arrival phase without overflow is argued in the architecture
