@@ -708,7 +708,7 @@ top_enable_rules_ARGS := +test=enable_rules +seed=28 +stim=$(BUILD_DIR)/stim/mix
 $(BUILD_DIR)/top_enable_rules/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/mix16/done FORCE
 	$(call top_traffic,top_enable_rules,enable_rules)
 
-# Per-channel resets of a backlogged channel, the write swept over 40
+# Per-channel resets of a backlogged channel, the write swept over 66
 # consecutive cycles after its pick, its registers read after each reset
 TESTS += top_reset_sweep
 top_reset_sweep_ARGS := +test=reset_sweep +seed=29 +stim=$(BUILD_DIR)/stim/mix16 \

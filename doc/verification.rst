@@ -211,13 +211,15 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        README)
    * - ``top_reset_sweep``
      - per-channel resets of a backlogged 8 Msym/s channel whose write starts
-       0 to 39 cycles after one of its picks, with a sample forced into the
+       0 to 65 cycles after one of its picks, with a sample forced into the
        reset cycle. The channel's samples are held from the write until its
        registers have been read, so ``SYMBOLS``, ``SEED``, ``CNT_OVERFLOW``
        and ``CNT_DROP`` must read zero, ``CNT_DISCARD`` the samples of the
        reset cycles, ``STATUS`` enabled with an initialization pending and
-       nothing blocked or committed. The resets must land at 33 or more
-       distinct offsets after a pick, and every channel matches the model
+       nothing blocked or committed. The resets must land at every offset
+       from 0 to 32 cycles after a slot start of the channel, and an offset
+       that no step reached is aimed at, up to eight times, in the slot of
+       the channel's next pick. Every channel matches the model
    * - ``top_global_reset``
      - ``rst_n`` twice at 96 Msym/s, ports idle in reset and in the cycle
        after it, a held sample and an APB write in the first accepting cycle,

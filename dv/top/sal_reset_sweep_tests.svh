@@ -6,21 +6,23 @@
 // Limits
 // ============================================================================
 // The write of sweep step k starts k cycles after a pick of the backlogged
-// channel, so its reset cycle lies 4 + k cycles after that pick.
+// channel, so its reset cycle lies 4 + k cycles after that pick. Steps run
+// over two turnarounds, and a slot offset that no step reached is then aimed
+// at in the slot of the channel's next pick.
 localparam int unsigned SWEEP_CHANNEL = 0;
-localparam int unsigned SWEEP_STEPS = 40;
-localparam int unsigned SWEEP_PICK_OFFSETS = 48;
+localparam int unsigned SWEEP_STEPS = 66;
+localparam int unsigned SWEEP_PICK_OFFSETS = 72;
+localparam int unsigned SWEEP_SLOT_SPAN = 33;
 localparam longint unsigned SWEEP_BACKLOG = 400;
 localparam longint unsigned SWEEP_PICK_LIMIT = 2000;
 localparam longint unsigned SWEEP_SETTLE = 6;
 localparam longint unsigned SWEEP_RECOVER = 500;
+localparam int unsigned SWEEP_AIM_TRIES = 8;
 localparam logic [31:0] SWEEP_STATUS_CARE = 32'h0000_001D;
 localparam logic [31:0] SWEEP_STATUS_AFTER = 32'h0000_0011;
 
 int unsigned sweep_failures = 0;
 longint unsigned sweep_pick_hits[SWEEP_PICK_OFFSETS];
-longint unsigned sweep_in_flight = 0;
-longint unsigned sweep_queued = 0;
 
 function automatic bit sweep_is_test();
   return test_name == "reset_sweep";
@@ -65,9 +67,11 @@ endtask
 // after that. From the write on, the source sends the channel at most one
 // more sample, forced into the reset cycle, so no pick follows the reset
 // until the hold is lifted and the registers read their values after reset.
-task automatic sweep_once(input int unsigned step);
+task automatic sweep_once(input int unsigned step, input bit aimed);
   int unsigned channel;
   logic [15:0] mask;
+  longint unsigned first_pick;
+  longint unsigned lead;
   longint unsigned start;
   longint unsigned reset_at;
   longint unsigned offset;
@@ -81,6 +85,7 @@ task automatic sweep_once(input int unsigned step);
   wait_cycles(SWEEP_BACKLOG);
   sink.withhold[channel] = 1'b0;
   wait_pick(channel, SWEEP_PICK_LIMIT, found);
+  first_pick = cycle;
   if (found) begin
     wait_pick(channel, SWEEP_PICK_LIMIT, found);
   end
@@ -88,7 +93,13 @@ task automatic sweep_once(input int unsigned step);
     fail($sformatf("channel %0d not picked after its credits returned", channel));
   end
 
-  start = cycle + 64'(step);
+  // An aimed step takes the pick gap and the pick-to-slot delay of the last
+  // two picks as those of the next pick
+  lead = 0;
+  if (aimed && last_slot[channel] >= first_pick) begin
+    lead = cycle - first_pick + last_slot[channel] - first_pick - 4;
+  end
+  start = cycle + lead + 64'(step);
   reset_at = start + 4;
   if (cycle < start) begin
     wait_cycle(start);
@@ -96,12 +107,6 @@ task automatic sweep_once(input int unsigned step);
   source.due[channel] = 0;
   source.hold_from(channel, source.next_sample[channel] + 1);
   force_at[start+3] = int'(channel);
-  if (in_flight[channel]) begin
-    sweep_in_flight++;
-  end
-  if (harness.dut.out_credit[channel] === 1'b0) begin
-    sweep_queued++;
-  end
   apb_write_now(REG_CHAN_RESET, 32'(mask));
   wait_cycle(reset_at + SWEEP_SETTLE);
 
@@ -110,6 +115,9 @@ task automatic sweep_once(input int unsigned step);
   if (offset < 64'(SWEEP_PICK_OFFSETS)) begin
     sweep_pick_hits[int'(offset)]++;
   end
+  $display(
+      "MEASURE sweep step %0d%s reset %0d cycles after the last pick, %0d after the last slot start",
+      step, aimed ? " aimed" : "", offset, reset_at - last_slot[channel]);
 
   // Registers after the reset
   sweep_expect(step, channel, "SYMBOLS", symbols_reg(channel), '1, '0);
@@ -142,7 +150,12 @@ task automatic test_reset_sweep();
   source.start();
   wait_cycles(6000);
   for (int unsigned step = 0; step < SWEEP_STEPS; step++) begin
-    sweep_once(step);
+    sweep_once(step, 1'b0);
+  end
+  for (int unsigned k = 0; k < SWEEP_SLOT_SPAN; k++) begin
+    for (int unsigned tries = 0; tries < SWEEP_AIM_TRIES && slot_offset_hits[k] == 0; tries++) begin
+      sweep_once(k, 1'b1);
+    end
   end
   drain_quiet();
   print_measurements();
@@ -155,10 +168,11 @@ task automatic test_reset_sweep();
     distinct += sweep_pick_hits[k] != 0 ? 1 : 0;
   end
   $display("MEASURE sweep_reset_after_pick_hits%s", hits);
-  $display("MEASURE sweep_resets_symbol_in_flight %0d queue_full %0d", sweep_in_flight,
-           sweep_queued);
-  if (distinct < 33) begin
-    fail($sformatf("resets landed at %0d distinct offsets after a pick, 33 needed", distinct));
+  $display("MEASURE sweep_distinct_offsets_after_pick %0d", distinct);
+  for (int unsigned k = 0; k < SWEEP_SLOT_SPAN; k++) begin
+    if (slot_offset_hits[k] == 0) begin
+      fail($sformatf("no reset landed %0d cycles after a slot start", k));
+    end
   end
 
   // Every channel at the end
