@@ -108,16 +108,15 @@ task automatic sweep_once(input int unsigned step, input bit aimed);
   source.hold_from(channel, source.next_sample[channel] + 1);
   force_at[start+3] = int'(channel);
   apb_write_now(REG_CHAN_RESET, 32'(mask));
-  wait_cycle(reset_at + SWEEP_SETTLE);
-
-  // No pick can follow the reset cycle, so the last pick is the one before it
+  wait_cycle(reset_at);
   offset = reset_at - last_pick[channel];
   if (offset < 64'(SWEEP_PICK_OFFSETS)) begin
     sweep_pick_hits[int'(offset)]++;
   end
   $display(
-      "MEASURE sweep step %0d%s reset %0d cycles after the last pick, %0d after the last slot start",
-      step, aimed ? " aimed" : "", offset, reset_at - last_slot[channel]);
+      "MEASURE sweep step %0d %s reset %0d cycles after the last pick, %0d after the last slot start",
+      step, aimed ? "aimed" : "swept", offset, reset_at - last_slot[channel]);
+  wait_cycle(reset_at + SWEEP_SETTLE);
 
   // Registers after the reset
   sweep_expect(step, channel, "SYMBOLS", symbols_reg(channel), '1, '0);
