@@ -1450,7 +1450,8 @@ module tb_sal_demod;
         sink.credit_gap_percent = 20;
       end
       default: begin
-        if (!acq_profile() && !scenario_profile() && !seed_profile() && !mirror_profile()) begin
+        if (!acq_profile() && !scenario_profile() && !seed_profile() && !mirror_profile()
+            && !rules_profile() && !sweep_profile()) begin
           $fatal(1, "FAIL: unknown test '%s'", test_name);
         end
       end
@@ -1701,7 +1702,11 @@ module tb_sal_demod;
     reset_block();
     seed_prepare();
     mirror_prepare();
-    enable_channels();
+    if (rules_is_test()) begin
+      enabled = '0;
+    end else begin
+      enable_channels();
+    end
     $display("test %s seed %0d stimulus %s channels 0x%04h", test_name, seed, stim_dir, enabled);
     if (test_name inside {"smoke", "mix16", "solo"}) begin
       run_traffic();
@@ -1740,6 +1745,12 @@ module tb_sal_demod;
             scenario_test(handled);
           end
           if (!handled) begin
+            rules_test(handled);
+          end
+          if (!handled) begin
+            sweep_test(handled);
+          end
+          if (!handled) begin
             fail("no sequence for this test");
           end
         end
@@ -1759,6 +1770,8 @@ module tb_sal_demod;
   `include "sal_search_tests.svh"
   `include "sal_seed_tests.svh"
   `include "sal_mirror_tests.svh"
+  `include "sal_enable_tests.svh"
+  `include "sal_reset_sweep_tests.svh"
 
 `ifdef SAL_COVER
   `include "sal_cover.svh"
