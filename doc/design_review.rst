@@ -418,8 +418,9 @@ the README.
        ``RATE_CAP``. A requested channel that passed every check is refused
        with the write and sets no error bit.
      - ``regs_admission`` and ``regs_partition`` (refusals of one channel
-       and of a whole write over the cap). A write of several channels with
-       one invalid partition has no test yet.
+       and of a whole write over the cap), ``top_enable_rules`` (one write of
+       five channels refused for one partition, for one rate and for the
+       sum)
    * - 39
      - A declaring symbol of channel 0 with a ``sat_count`` of 5 and a window
        end retired in the channel's reset cycle. It set ``DECLARED`` bit 0 and

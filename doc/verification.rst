@@ -217,10 +217,8 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        and when it is at the cap, and accepted at the cap once the partition
        is restored. After each group the refused channels send nothing, count
        their samples in ``CNT_DISCARD`` and read zero in ``SYMBOLS``, and
-       every admitted channel matches the model. The error bit of a channel
-       refused only because another channel of its write fails is not
-       stated, so it is printed and not checked. One case fails (see the
-       README)
+       every admitted channel matches the model. A channel refused only
+       because another channel of its write fails must set no error bit
    * - ``top_reset_sweep``
      - per-channel resets of a backlogged 8 Msym/s channel whose write starts
        0 to 65 cycles after one of its picks, with a sample forced into the

@@ -25,7 +25,6 @@ localparam int unsigned RULES_BYSTANDER = 4;
 localparam int unsigned RULES_QUOTA = 2;
 localparam int unsigned RULES_RATE = 5;
 localparam int unsigned RULES_LATE = 6;
-localparam logic [15:0] RULES_ADMISSIBLE = 16'h000B;
 localparam logic [15:0] RULES_GROUP = 16'h002F;
 
 int unsigned rules_failures = 0;
@@ -340,13 +339,13 @@ task automatic test_enable_rules();
   // One write: a quota refusal, a rate refusal and three admissible channels.
   // The write is refused as a whole. The rate channel fails admission, and
   // the quota channel passes it, since its own rate is in range and the sum
-  // stays under the cap, so it is refused for its partition. Which error bit
-  // the admissible channels get is not stated.
+  // stays under the cap, so it is refused for its partition. The admissible
+  // channels are refused with the write and set no error bit.
   apb_write(chan_reg(RULES_QUOTA, REG_PART), rules_part(256, RULES_PART_MIN - 1));
   apb_write(chan_reg(RULES_RATE, REG_CFG0), {cfg0[31:16], RULES_RATE_MAX + 16'd1});
   group = rules_enabled | RULES_GROUP;
   rules_enable("one write over RATE_MAX and a 15-word partition", group, rules_enabled,
-               16'(1) << RULES_RATE, ~RULES_ADMISSIBLE, 16'(1) << RULES_QUOTA, ~RULES_ADMISSIBLE);
+               16'(1) << RULES_RATE, '1, 16'(1) << RULES_QUOTA, '1);
   rules_traffic("after the refused write");
 
   // The same write refused for the total load, which the summed rates of
@@ -366,7 +365,7 @@ task automatic test_enable_rules();
   // At the cap the load passes, and the partition alone refuses the write
   apb_write(RULES_REG_RATE_CAP, load);
   rules_enable("one write at RATE_CAP with a 15-word partition", group, rules_enabled, '0, '1,
-               16'(1) << RULES_QUOTA, ~RULES_ADMISSIBLE & ~(16'(1) << RULES_RATE));
+               16'(1) << RULES_QUOTA, '1);
   apb_write(chan_reg(RULES_QUOTA, REG_PART), stim[RULES_QUOTA].part);
   previous = rules_enabled;
   rules_accepted("one write at RATE_CAP", group);

@@ -224,7 +224,14 @@ frequency search and are released as they stand, with their best figures.
   (AUTO_GAIN1), and 21 against 1 in AUTO. With eps forced to zero for a
   zero input the counts are 4 against 4 and 7 against 5. The
   floating-point model gives a zero input no angle, and it is mirror
-  symmetric except for the two's complement limits of its clamps. The
+  symmetric except for the two's complement limits of its clamps. A zero
+  eps for a zero input was built and run on the design: the acquisition
+  sets then locked 46 of 48 (`make acquire`), but `top_acquire`,
+  `top_false_hiqam` and `top_seed_lock` failed, which lock only with the
+  positive kick, and `make ser` ended 0.34 dB from the floating-point
+  model, past its 0.3 dB limit. The rule is therefore not in this release,
+  and `top_mirror`, which checks that the first-window eps sums of six
+  exact mirror pairs cancel, is a known failure. The
   search itself does not depend on the sign. At +-130 kHz on 32-QAM it
   finds the bin within one on 2 to 10 of 24 runs of either sign on every
   model, and on 138 and 133 of 400 sets of ideal noiseless on-time
@@ -302,12 +309,6 @@ frequency search and are released as they stand, with their best figures.
   dropped. Channel 1, enabled while its request is in service, is seeded
   with bin 116 for its offset of -100 kHz and neither locks nor is declared
   within 6,500 symbols of the enable.
-- `top_enable_rules` fails on one case. A write enabling five channels
-  whose rates sum to exactly `RATE_CAP`, refused because one of them has a
-  15-word partition, sets the `ADMIT_ERR` bits of the other four, whose
-  admission passed, and `IRQ_STATUS` bit 1, while the interface defines
-  those bits as a refusal by admission. The partition channel itself reads
-  `PART_ERR`, as specified.
 - The front end and the scheduler serve backlogged channels first (design
   review finding 36). That every mix within the admission rules is served
   at every arrival phase without overflow is argued in the architecture
@@ -321,6 +322,14 @@ frequency search and are released as they stand, with their best figures.
   no assertion of it, so the top-level tests do not check it. The `make
   formal` proof at four channels builds its record from the scheduler's
   ports.
+- A refused write of the channel enable register still applies the
+  disables it holds, so `ENABLE` reads zero for a channel that the refused
+  write turned off. The interface specification says that such a write is
+  refused as a whole and does not say whether that covers its disables.
+- `top_search_restart` prints how many stale requests the engine skipped
+  and gave up but does not check the counts. Only the cover points
+  `cover_stale_request_dropped` and `cover_stale_service_given_up` of
+  `make coverage` show that the run reaches both cases.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
 - SER 1e-3 falls at 16.3 dB Eb/N0 in RTL and 16.2 dB on the floating-point
