@@ -169,7 +169,7 @@ design with the frequency search unless the row says otherwise.
 | Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 545,568 cells, 81,637.7 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of the present design and on the one before the backlog priority | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of the present RTL and on the one before the backlog priority | `make netlist-test` |
-| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; all five with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search` |
+| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +770.2 / +39.9, BC +1,522.0 / +16.2, 37,483 cells, 37,453 nets, 48.3% of a 105 um square; all six with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend` |
 
 ## Release Notes
 
@@ -344,8 +344,10 @@ frequency search and are released as they stand, with their best figures.
   equalizer's 37-bit three-operand add, and the capture's add, rounding
   and clamp. The APB read data is a multiplexer from the address to
   `prdata` without a register. `make synth` meets 333 MHz on all of them
-  before placement (+805.1 ps worst, on the APB read), and the front end
-  has not been laid out at its full pipeline with these stages.
+  before placement (+805.1 ps worst, on the APB read), and the front end,
+  laid out at four channels with its full pass pipeline, meets it after
+  routing (+770.2 ps at WC). The carrier's stages are checked after
+  routing only where the layouts below name them.
 - The carrier's check that the seed entry answers the channel's latest
   request follows each epoch in 32 bits and sees a new entry by its change.
   A result equal to the entry it replaces, after 1,024 initializations of
