@@ -153,6 +153,15 @@ export HOLD_SLACK_MARGIN   = 20
 export SAL_LAUNCH_LATENCY  = 300
 endif
 
+# The lock detector registers its 1,138 channel-state inputs directly, and
+# with inputs launched at the clock edge its hold repair ran out of buffers
+# at 653 failing endpoints (-88 ps worst). In the carrier these inputs come
+# from registers on the same clock tree, so they are taken as launched
+# 100 ps late.
+ifeq ($(SAL_UNIT),sal_lock_detector)
+export SAL_LAUNCH_LATENCY  = 100
+endif
+
 # The frequency search places its ten RAM macros by hand, for the same reason.
 ifeq ($(SAL_UNIT),sal_freq_search)
 export MACRO_PLACEMENT_TCL = $(SAL_ROOT)/syn/sal_freq_search_macros.tcl
