@@ -84,14 +84,15 @@ make -j6 lint coverage test elab formal mutants
 
 This is the command that continuous integration runs through `.ci/run`,
 which installs ccache, NumPy and SciPy where they are missing. A clean clone
-with an empty HOME ran it in 24 minutes (1,467 s) on this machine, with a
-synthesis and netlist simulations in Icarus Verilog on other cores
-throughout and no layout; 48 tests passed with five known failures. Later
-commits changed the documents and made three changes of form (one drain
-task in the front-end testbench, two top-level rules through their shared
-recipe, one package constant for the lock window's width), after which
-lint, elab and the tests they touch passed. The test program's initial processes,
-one coroutine of about 175,000 lines for the top-level testbench, are
+of version 1.0.1 with an empty HOME ran it in 47 minutes (2,844 s) on this
+machine, with `make synth`, three unit layouts and the `make acquire`,
+`make edge` and `make ser` runs on the same cores for most of that time;
+53 tests passed with six known failures, and coverage, formal and the
+mutants passed. Later commits changed only the documents and the layout
+settings. The target of half an hour on an idle machine was last measured
+on version 1.0, at 26 minutes (1,584 s), and has not been measured on an
+idle machine with the five tests added in 1.0.1. The test program's initial
+processes, one coroutine of about 175,000 lines for the top-level testbench, are
 compiled without optimization (`dv/top/sal_test_program.mk`), which took that
 file's compile from over twenty minutes to under two, so the test program is
 not split into separate processes.
@@ -163,15 +164,29 @@ design with the frequency search unless the row says otherwise.
 | Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight (6,143 symbols); 256-QAM none of eight; no declaration within the budget, fifteen plateau declarations after it (14,079 to 15,103 symbols) on unlocked runs; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 3,647 symbols, at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo and 256-QAM at 0 kHz without echo do not lock (the floating-point model locks the 128-QAM runs at 4,415 and 1,535); no declaration; every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | five of eight; 128-QAM at 0 and +20 kHz, with and without echoes, at 831 to 2,623 symbols, the two -20 kHz runs do not lock; 256-QAM one of two (1,791); every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_set`) |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (605 of 609), 98.5% of branches (668 of 678), sixteen of sixteen points, the stale request given up in service by `top_search_restart` alone | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (603 of 607), 98.5% of branches (670 of 680), sixteen of sixteen points, the stale request given up in service by `top_search_restart` alone | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 38 of 38 run, two waived as equivalent; one more row is kept as a comment because it does not build | `make mutants` |
-| Worst setup slack, slow corner, data pins, before placement | no negative slack | +805.1 ps, no failing endpoint (APB address to read data); scheduler +1,338.0 ps, front end +952.5 ps | `make synth` |
-| Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 545,568 cells, 81,637.7 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
+| Worst setup slack, slow corner, data pins, before placement | no negative slack | +889.0 ps, no failing endpoint (APB address to read data); scheduler +1,393.2 ps, front end +1,048.4 ps, carrier +982.7 ps | `make synth` |
+| Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 545,673 cells, 81,661.2 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of the present design and on the one before the backlog priority | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of the present RTL and on the one before the backlog priority | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +770.2 / +39.9, BC +1,522.0 / +16.2, 37,483 cells, 37,453 nets, 48.3% of a 105 um square; all six with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend` |
 
 ## Release Notes
+
+Version 1.0.1 fixes two faults found after 1.0. A symbol retiring in its
+channel's reset cycle changed that channel's status, interrupt and counter
+registers (design review finding 39), and a refused write of several
+channels set error bits for channels that had passed their own checks
+(finding 38). The scheduler's overtake record moved from the RTL to the
+formal harness, which builds it from the scheduler's ports, and the
+admission's rate tree follows the channel count. New tests cover the
+control unit alone (`sal_control`), enable refusals (`top_enable_rules`),
+per-channel resets at every offset within a slot (`top_reset_sweep`) and
+stale search requests (`top_search_restart`). The detector's zero input is
+a new known issue with its test (`top_mirror`, finding 40). The front end is
+laid out at four channels. The datapath is unchanged: `make acquire` and
+`make edge` give the figures of 1.0 on this release.
 
 Version 1.0 holds every unit of the architecture in RTL, the frequency
 search included, with no known data corruption or hang, and synthesizes
@@ -330,6 +345,10 @@ frequency search and are released as they stand, with their best figures.
   and gave up but does not check the counts. Only the cover points
   `cover_stale_request_dropped` and `cover_stale_service_given_up` of
   `make coverage` show that the run reaches both cases.
+- The run time of continuous integration on an idle machine has not been
+  measured since the tests added in 1.0.1. Under the load of a synthesis,
+  layouts and long simulations it took 47 minutes, against the target of
+  half an hour; version 1.0 took 26 minutes idle.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
 - SER 1e-3 falls at 16.3 dB Eb/N0 in RTL and 16.2 dB on the floating-point
@@ -344,7 +363,7 @@ frequency search and are released as they stand, with their best figures.
   equalizer's 37-bit three-operand add, and the capture's add, rounding
   and clamp. The APB read data is a multiplexer from the address to
   `prdata` without a register. `make synth` meets 333 MHz on all of them
-  before placement (+805.1 ps worst, on the APB read), and the front end,
+  before placement (+889.0 ps worst, on the APB read), and the front end,
   laid out at four channels with its full pass pipeline, meets it after
   routing (+770.2 ps at WC). The carrier's stages are checked after
   routing only where the layouts below name them.
