@@ -133,6 +133,9 @@ design with the frequency search unless the row says otherwise.
 | 8 Msym/s channel among fifteen 5.86 Msym/s channels whose samples arrive in step, in channel order (95.9 Msym/s) | no overflow, every symbol | no overflow, 23,999 symbols equal to the model; scheduler model 36.81 cycles a symbol for the fast channel (41.7 needed), front end one pass every 16.00 cycles (20.83 needed) | `make test` (`top_in_phase16`, `sal_scheduler`, `sal_frontend`) |
 | Random rate mixes within the admission rules through ingress, front end and scheduler, in step and at random arrival phases | no overflow, no backlog | 20 of 20 runs (ten mixes, two phases) | `make test` (`sal_throughput`) |
 | The same on 100 mixes from another seed at four phases each | no overflow, no backlog | 400 of 400 runs, 53.9 million cycles; fullest partition 3 of 128 samples, lowest ratio of served to arriving symbols 0.9947 | `make throughput` |
+| Symbols retiring in their channel's reset cycle, by `CHAN_RESET` and by a disable | no counter, status or interrupt change | five such retires and six stale ones dropped, 195 live retires counted, 477 register checks against the interface specification | `make test` (`sal_control`) |
+| Per-channel reset of a backlogged 8 Msym/s channel at every cycle offset within a slot | registers read their reset values, other channels equal to the model | 68 resets at 35 distinct offsets after a pick, every check met | `make test` (`top_reset_sweep`) |
+| Refused and admitted enables, single channels and one write of five | error bits only on the channels that fail a check, refused channels silent | every case as specified, admitted channels equal to the model | `make test` (`top_enable_rules`) |
 | Eligible-to-slot-start wait, sixteen channels eligible at once | at most 64 cycles | 51 cycles (`sal_scheduler`); 44 cycles in `top_mix16` | `make test` (`sal_scheduler`, `top_mix16`) |
 | Six-tap equalizer of the layout flow against the full engine with the other taps held at zero | every response and write-back | 40,000 responses and 120,000 write-backs | `make test` (`sal_eq_reduced`) |
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
