@@ -173,7 +173,7 @@ design with the frequency search unless the row says otherwise.
 | Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 545,673 cells, 81,661.2 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of 1.0.1 and on those of 1.0 and before the backlog priority | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of 1.0.1 and on those of 1.0 and before the backlog priority | `make netlist-test` |
-| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +770.2 / +39.9, BC +1,522.0 / +16.2, 37,483 cells, 37,453 nets, 48.3% of a 105 um square; of the carrier, `sal_phasor`: WC +1,557.0 / +12.9, BC +2,177.4 / +26.9, 5,916 cells, and `sal_search_capture`: WC +976.8 / +27.3, BC +1,757.0 / +23.8, 14,774 cells, both at full size; all eight with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend`, `make pnr SAL_UNIT=sal_phasor`, `make pnr SAL_UNIT=sal_search_capture` |
+| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +770.2 / +39.9, BC +1,522.0 / +16.2, 37,483 cells, 37,453 nets, 48.3% of a 105 um square; of the carrier, `sal_phasor`: WC +1,557.0 / +12.9, BC +2,177.4 / +26.9, 5,916 cells, and `sal_search_capture`: WC +976.8 / +27.3, BC +1,757.0 / +23.8, 14,774 cells, and `sal_lock_detector` (inputs launched 100 ps late, second attempt): WC +622.5 / +22.0, BC +1,570.4 / +23.4, 12,282 cells, all three at full size; all nine with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend`, `make pnr SAL_UNIT=sal_phasor`, `make pnr SAL_UNIT=sal_search_capture`, `make pnr SAL_UNIT=sal_lock_detector` |
 
 ## Release Notes
 
@@ -188,7 +188,7 @@ control unit alone (`sal_control`), enable refusals (`top_enable_rules`),
 per-channel resets at every offset within a slot (`top_reset_sweep`) and
 stale search requests (`top_search_restart`). The detector's zero input is
 a new known issue with its test (`top_mirror`, finding 40). The front end is
-laid out at four channels and two of the carrier's sub-modules at full size.
+laid out at four channels and three of the carrier's sub-modules at full size.
 The datapath behaves as before, and `make acquire`, `make edge` and `make ser`
 give the figures of 1.0 on this release. Its targets missed after two
 attempts are those of 1.0 below.
@@ -378,8 +378,8 @@ frequency search and are released as they stand, with their best figures.
   one channel without a seed written, would fail it falsely.
 - Layouts: six of the ten units are laid out (scheduler, egress, ingress
   and the frequency search at full size, the equalizer at six taps, the
-  front end at four channels), and two sub-modules of the carrier, the
-  phasor and the search capture, at full size. The context at full size
+  front end at four channels), and three sub-modules of the carrier, the
+  phasor, the lock detector and the search capture, at full size. The context at full size
   (51,351 cells, fifteen macros placed by hand) passed placement, clock tree
   (1,963 hold buffers) and global routing with no setup or hold violation
   after repair in its second attempt; detailed routing had not finished its
@@ -390,8 +390,8 @@ frequency search and are released as they stand, with their best figures.
   is laid out by sub-module. Its lock detector stopped in clock-tree hold
   repair at the first attempt, when the buffer limit was reached with 653
   inputs to registers failing hold by up to 88 ps, and its second attempt
-  takes its inputs as launched 100 ps late (`syn/config.mk`) LOCKDET.
-  The detector, the trial slicers and the stop-and-go STOPGO were not laid
+  takes its inputs as launched 100 ps late (`syn/config.mk`) and passed.
+  The detector, the trial slicers and the stop-and-go were not laid
   out for lack of time, and the slot header ring takes its header type from
   the carrier, so it cannot be laid out alone. The frequency search was laid
   out from the RTL before its request queue's storage was declared packed,
