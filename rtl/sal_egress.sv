@@ -296,7 +296,7 @@ module sal_egress
 
   retire_finds_place :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   retire_live && !chan_ctl.chan_reset[retire.channel]
+                   retire_live
                    |-> queue_count[retire.channel] != QUEUE_FULL || pop[retire.channel]
                    || blocked[retire.channel] || full_at_pick[retire.channel]);
 
