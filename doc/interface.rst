@@ -87,6 +87,10 @@ The block has the ports below. Directions are seen from the block.
      - in
      - 4
      - channel of the returned credit
+   * - ``credit_clear``
+     - in
+     - 1
+     - the sink has discarded its places and asks for a credit restart, see 3.3
    * - ``credit_restart``
      - out
      - 1
@@ -183,8 +187,25 @@ must not return more.
 ``credit_restart`` is high during reset and in the first cycle after the
 internal reset is released. While it is high, ``credit_ready`` is low and the
 block holds no credits. When it falls the sink grants its free places, so the
-block and its sink agree after a reset of either. A per-channel reset keeps the
-channel's credits.
+block and its sink agree after a reset of either. A per-channel reset and a
+disable keep the channel's credits.
+
+The sink restarts the exchange without ``rst_n`` by driving ``credit_clear``
+high for one or more cycles, for example while it is itself in reset and has
+forgotten its places and the credits it had not returned. In every cycle in
+which ``credit_clear`` is high the block drops all its sink credits, a credit
+returned in that cycle included. ``credit_restart`` is high in every cycle
+that follows a cycle in which ``credit_clear`` is high. It stays high while a
+symbol waits on ``m_axis`` (``m_axis_tvalid`` high and ``m_axis_tready`` low),
+and falls in the cycle after the first in which neither ``credit_clear`` is
+high nor a symbol waits. A symbol that is valid on ``m_axis`` when the restart
+begins stays valid, as AXI4-Stream requires, so the restart lasts until the
+sink accepts it. The sink must therefore accept symbols while
+``credit_restart`` is high once its own reset has ended, and it grants its
+free places only after ``credit_restart`` has fallen, with the place of such a
+symbol counted as used. Queued symbols are kept and wait for the new credits
+like any symbol without a credit, and the block timer of section 5 runs during
+the restart.
 
 3.4 APB
 -------
@@ -716,3 +737,8 @@ release is accepted.
 
 A per-channel reset affects only its channel, as described in 4.3. Every other
 channel's output is unchanged.
+
+A reset of the sink alone is seen by the block on ``credit_clear``. The block
+stays in operation and every channel keeps its state and its queued symbols,
+while the credit exchange restarts as described in 3.3. A credit returned in
+the first cycle after ``credit_restart`` falls is accepted.
