@@ -152,12 +152,39 @@ sample. For a mid output, ``mid = y``. For an on-time output::
 
     e        = mid.i * (y.i - prev.i) + mid.q * (y.q - prev.q)
     E        = e * 2^16
-    integ'   = sat32(integ + (E >>> tr_ki))
-    step_adj'= min(max((E >>> tr_kp) + integ', -2^29), 2^29)
+    integ'   = min(max(integ + (E >>> tr_ki), -TR_INTEG_LIMIT), TR_INTEG_LIMIT)
+    step_adj'= min(max((E >>> tr_kp) + integ', -TR_STEP_LIMIT), TR_STEP_LIMIT)
     prev     = y
 
 A positive ``e`` means the outputs are late. ``on_time`` toggles after every
 output. ``tr_kp`` and ``tr_ki`` are per channel.
+
+.. list-table:: Timing-loop limits
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Per output
+   * - ``TR_INTEG_LIMIT``
+     - 2^24
+     - 1/256 of a raw sample, 0.39% of the rate
+   * - ``TR_STEP_LIMIT``
+     - 2^28
+     - 1/16 of a raw sample
+
+The integrator limit is the loop's pull-in range. Samples whose rate differs
+from twice the symbol rate by less than 0.39% are tracked, and from either
+limit the loop pulls a signal at the programmed rate back in, at the reset
+``FRONT`` values and at ``tr_ki`` 11 to 15. On noise the Gardner error has no
+restoring tendency, so the integrator wanders, and the limit keeps it inside
+that range. A reacquire therefore leaves the timing loop alone, and a channel
+whose signal returns after noise is pulled in by its own loop.
+
+The step limit bounds the rate at which the front end produces T/2 samples at
+16/15 of the rate of its raw samples, whatever they carry and at every
+``FRONT`` value. This lies inside the one-eighth margin of the scheduler's
+rate credit, so a channel whose samples arrive at its programmed rate never
+backs up into its partition.
 
 2.5 NCO
 -------

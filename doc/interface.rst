@@ -147,7 +147,8 @@ disabled or in a per-channel reset. A sample for a channel whose partition is
 full is dropped, counted and flagged. Samples of one channel keep their order.
 
 The block expects two samples per symbol, matched-filtered by the channelizer,
-at the channel's programmed symbol rate within the timing loop's pull-in range.
+at the channel's programmed symbol rate within the timing loop's pull-in range
+of 0.39% (*Salerno-DEMOD Per-Channel Algorithm*, section 2.4).
 
 3.2 Symbol Output
 -----------------
