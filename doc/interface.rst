@@ -547,7 +547,8 @@ samples for the channel from the cycle after the completion cycle and requests
 a full initialization at the channel's next pick.
 
 Writing zero to an enabled channel's bit disables it. A disable performs the
-per-channel reset below and then stops accepting samples.
+per-channel reset below, discards a pending commit and then stops accepting
+samples.
 
 A per-channel reset (``CHAN_RESET`` bit ``c``) is applied in the cycle after its
 completion cycle, called the reset cycle. Every sample of the channel accepted
@@ -560,13 +561,16 @@ cycle itself is dropped as well, although the generation advances only at the
 end of that cycle. Such a symbol is not output, writes no channel state and
 changes no counter, status register or interrupt bit (``DECLARED``,
 ``IRQ_STATUS`` bit 3, ``CNT_DECLARE``, ``CNT_SAT``, ``MER`` and
-``UPDATE_RATE`` among them). A beat already presented on ``m_axis`` still
-completes. Samples accepted from the cycle after the reset
-cycle are processed. ``CNT_DISCARD`` counts the samples that arrive in the reset
+``UPDATE_RATE`` among them). A beat valid on ``m_axis`` in the reset cycle
+still completes. Samples accepted from the cycle after the reset cycle are
+processed. ``CNT_DISCARD`` counts the samples that arrive in the reset
 cycle, but not the partition contents that the reset empties, and symbols
-removed from the queue by the reset are not counted in ``CNT_DROP``. ``SYMBOLS`` is cleared and a full initialization is
-requested at the next pick. A per-channel reset of a disabled channel has no
-effect beyond counting its discarded samples.
+removed from the queue by the reset are not counted in ``CNT_DROP``.
+``SYMBOLS`` is cleared and a full initialization is requested at the next pick.
+The reset clears the channel's ``LOCK`` bit and ``STATUS`` bits 1 and 5 at the
+end of the reset cycle and keeps ``MER``, ``UPDATE_RATE``, the ``CNT_``
+counters and ``APPLIED``, which changes at the next pick. A per-channel reset
+of a disabled channel has no effect beyond counting its discarded samples.
 
 A ``REACQ`` bit requests a reacquire initialization at the channel's next pick.
 It keeps the delay line and the samples in flight.
@@ -599,8 +603,8 @@ itself waits for the following pick.
      - the commit waits for the following pick
    * - reset and reacquire due at one pick
      - full initialization
-   * - enable or reset and a pending commit
-     - a per-channel reset keeps the pending commit; an enable discards it
+   * - per-channel reset or disable and a pending commit
+     - a per-channel reset keeps the pending commit, and a disable discards it
    * - APB write to a W1C bit and a hardware set of that bit in one cycle
      - the bit stays set
    * - APB write clearing a counter and an event in one cycle
