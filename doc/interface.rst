@@ -521,7 +521,8 @@ pending. A refused commit changes nothing else. A commit for a disabled channel
 has no effect. A write that commits or enables several channels at once is
 accepted or refused as a whole. Its admission sum replaces every requested
 channel's rate, its partitions must not overlap each other, and every check
-uses the state before the write.
+uses the state before the write. The disables of a refused write still take
+effect.
 
 The error bits of a refused write name the channels that caused the refusal.
 A sum over ``RATE_CAP`` sets the ``ADMIT_ERR`` bit of every requested channel.
