@@ -214,8 +214,9 @@ Every access takes one wait state: ``pready`` is high in the second cycle of
 the access phase. A write takes effect at the end of the cycle in which
 ``pready`` is high, called its completion cycle. ``pready`` is low during reset.
 An access to an unmapped address has no effect, reads zero and returns
-``pslverr``. A write with ``pstrb`` not all ones has no effect and does not
-return an error.
+``pslverr``. A write to an RO register has no effect and returns no error. A
+write with ``pstrb`` not all ones has no effect and returns no error on every
+register, a static one included, and sets no error or ``IRQ_STATUS`` bit.
 
 4 Registers
 ===========
@@ -226,7 +227,8 @@ return an error.
 Global registers sit at the bottom of the map, and channel ``c`` has sixteen
 words at ``0x100 + 0x40 * c``. Access types are RW (read-write), RO (read-only),
 W1P (write one to pulse, reads zero), W1C (write one to clear) and RC (read the
-value, cleared by any write).
+value, cleared by any write). Bits that no field names, ``CFG0`` bit 25 among
+them, read zero and ignore writes.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -240,7 +242,8 @@ value, cleared by any write).
      - ``ID``
      - RO
      - 0x5A1D0100
-     - block identifier and version
+     - 31:16 block identifier 0x5A1D, 15:8 major version 1, 7:0 minor
+       version 0 (release 1.0, kept by its patch releases 1.0.x)
    * - 0x004
      - ``ENABLE``
      - RW
@@ -389,8 +392,7 @@ sets ``IRQ_STATUS`` bit 5.
      - ``CFG0``
      - RW, shadow
      - 0x01210000
-     - 15:0 ``rate``, 18:16 ``qam``, 21:20 ``loop_mode``, 24 ``auto_reacq``,
-       25 reserved
+     - 15:0 ``rate``, 18:16 ``qam``, 21:20 ``loop_mode``, 24 ``auto_reacq``
    * - 0x04
      - ``CFG1``
      - RW, shadow
