@@ -675,9 +675,10 @@ one more symbol. The scheduler picks a channel only with an output credit, so
 a retiring symbol always finds a place unless one of the two exceptions below
 applies.
 
-A channel whose queue is not empty and which has not sent for ``BLOCK_TIMEOUT``
-consecutive cycles is blocked. The reset value, 1024 cycles, is shorter than
-the 2,667 cycles in which a 128-entry partition fills at 8 Msym/s. While blocked,
+A channel whose queue has held a symbol without a send for ``BLOCK_TIMEOUT``
+consecutive cycles (one cycle when ``BLOCK_TIMEOUT`` is 0) is blocked. The
+reset value, 1024 cycles, is shorter than the 2,667 cycles in which a 128-entry
+partition fills at 8 Msym/s. While blocked,
 its queued symbols and every symbol it retires are dropped and counted, it
 always has an output credit, and it raises ``IRQ_STATUS`` bit 4 on entry. It
 leaves the blocked state in a cycle where it holds a sink credit and
@@ -706,7 +707,8 @@ partition without ever reaching the block timeout.
    * - channel without sink credit
      - symbols wait in the queue, channel not picked while its queue is full
      - none
-   * - channel unable to send for ``BLOCK_TIMEOUT`` cycles
+   * - queue holding a symbol without a send for ``BLOCK_TIMEOUT``
+       consecutive cycles
      - blocked, queued and retiring symbols dropped
      - ``CNT_DROP``, ``BLOCKED``, ``IRQ_STATUS`` bit 4
    * - retiring symbol finds its queue full
