@@ -130,7 +130,10 @@ The block has the ports below. Directions are seen from the block.
    * - ``irq``
      - out
      - 1
-     - level interrupt, registered
+     - level interrupt, high while a bit is set in both ``IRQ_STATUS`` and
+       ``IRQ_ENABLE``, registered, so it follows a change of either by one
+       cycle and answers a write in the second cycle after its completion
+       cycle
 
 3 Transfer Rules
 ================
