@@ -176,7 +176,11 @@ that have a queued symbol and a sink credit.
      - hard Q level index, 0 to L-1
 
 Level index ``n`` means the level ``2n - L + 1`` in grid units, where ``L`` is
-the constellation's number of levels per axis.
+the constellation's number of levels per axis. Blind carrier recovery on a
+square or cross grid locks at an unknown multiple of 90 degrees, which can
+change at every initialization, and the symbols on ``m_axis`` carry this
+ambiguity for the sink to resolve (by the differential coding or frame sync of
+its FEC).
 
 3.3 Sink Credits
 ----------------
