@@ -130,7 +130,10 @@ The block has the ports below. Directions are seen from the block.
    * - ``irq``
      - out
      - 1
-     - level interrupt, registered
+     - level interrupt, high while a bit is set in both ``IRQ_STATUS`` and
+       ``IRQ_ENABLE``, registered, so it follows a change of either by one
+       cycle and answers a write in the second cycle after its completion
+       cycle
 
 3 Transfer Rules
 ================
@@ -174,7 +177,11 @@ that have a queued symbol and a sink credit.
      - hard Q level index, 0 to L-1
 
 Level index ``n`` means the level ``2n - L + 1`` in grid units, where ``L`` is
-the constellation's number of levels per axis.
+the constellation's number of levels per axis. Blind carrier recovery on a
+square or cross grid locks at an unknown multiple of 90 degrees, which can
+change at every initialization, and the symbols on ``m_axis`` carry this
+ambiguity for the sink to resolve (by the differential coding or frame sync of
+its FEC).
 
 3.3 Sink Credits
 ----------------
@@ -215,8 +222,9 @@ Every access takes one wait state: ``pready`` is high in the second cycle of
 the access phase. A write takes effect at the end of the cycle in which
 ``pready`` is high, called its completion cycle. ``pready`` is low during reset.
 An access to an unmapped address has no effect, reads zero and returns
-``pslverr``. A write with ``pstrb`` not all ones has no effect and does not
-return an error.
+``pslverr``. A write to an RO register has no effect and returns no error. A
+write with ``pstrb`` not all ones has no effect and returns no error on every
+register, a static one included, and sets no error or ``IRQ_STATUS`` bit.
 
 4 Registers
 ===========
@@ -227,7 +235,8 @@ return an error.
 Global registers sit at the bottom of the map, and channel ``c`` has sixteen
 words at ``0x100 + 0x40 * c``. Access types are RW (read-write), RO (read-only),
 W1P (write one to pulse, reads zero), W1C (write one to clear) and RC (read the
-value, cleared by any write).
+value, cleared by any write). Bits that no field names, ``CFG0`` bit 25 among
+them, read zero and ignore writes.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -241,7 +250,8 @@ value, cleared by any write).
      - ``ID``
      - RO
      - 0x5A1D0100
-     - block identifier and version
+     - 31:16 block identifier 0x5A1D, 15:8 major version 1, 7:0 minor
+       version 0 (release 1.0, kept by its patch releases 1.0.x)
    * - 0x004
      - ``ENABLE``
      - RW
@@ -390,8 +400,7 @@ sets ``IRQ_STATUS`` bit 5.
      - ``CFG0``
      - RW, shadow
      - 0x01210000
-     - 15:0 ``rate``, 18:16 ``qam``, 21:20 ``loop_mode``, 24 ``auto_reacq``,
-       25 reserved
+     - 15:0 ``rate``, 18:16 ``qam``, 21:20 ``loop_mode``, 24 ``auto_reacq``
    * - 0x04
      - ``CFG1``
      - RW, shadow
@@ -522,7 +531,8 @@ pending. A refused commit changes nothing else. A commit for a disabled channel
 has no effect. A write that commits or enables several channels at once is
 accepted or refused as a whole. Its admission sum replaces every requested
 channel's rate, its partitions must not overlap each other, and every check
-uses the state before the write.
+uses the state before the write. The disables of a refused write still take
+effect.
 
 The error bits of a refused write name the channels that caused the refusal.
 A sum over ``RATE_CAP`` sets the ``ADMIT_ERR`` bit of every requested channel.
@@ -548,7 +558,8 @@ samples for the channel from the cycle after the completion cycle and requests
 a full initialization at the channel's next pick.
 
 Writing zero to an enabled channel's bit disables it. A disable performs the
-per-channel reset below and then stops accepting samples.
+per-channel reset below, discards a pending commit and then stops accepting
+samples.
 
 A per-channel reset (``CHAN_RESET`` bit ``c``) is applied in the cycle after its
 completion cycle, called the reset cycle. Every sample of the channel accepted
@@ -561,13 +572,16 @@ cycle itself is dropped as well, although the generation advances only at the
 end of that cycle. Such a symbol is not output, writes no channel state and
 changes no counter, status register or interrupt bit (``DECLARED``,
 ``IRQ_STATUS`` bit 3, ``CNT_DECLARE``, ``CNT_SAT``, ``MER`` and
-``UPDATE_RATE`` among them). A beat already presented on ``m_axis`` still
-completes. Samples accepted from the cycle after the reset
-cycle are processed. ``CNT_DISCARD`` counts the samples that arrive in the reset
+``UPDATE_RATE`` among them). A beat valid on ``m_axis`` in the reset cycle
+still completes. Samples accepted from the cycle after the reset cycle are
+processed. ``CNT_DISCARD`` counts the samples that arrive in the reset
 cycle, but not the partition contents that the reset empties, and symbols
-removed from the queue by the reset are not counted in ``CNT_DROP``. ``SYMBOLS`` is cleared and a full initialization is
-requested at the next pick. A per-channel reset of a disabled channel has no
-effect beyond counting its discarded samples.
+removed from the queue by the reset are not counted in ``CNT_DROP``.
+``SYMBOLS`` is cleared and a full initialization is requested at the next pick.
+The reset clears the channel's ``LOCK`` bit and ``STATUS`` bits 1 and 5 at the
+end of the reset cycle and keeps ``MER``, ``UPDATE_RATE``, the ``CNT_``
+counters and ``APPLIED``, which changes at the next pick. A per-channel reset
+of a disabled channel has no effect beyond counting its discarded samples.
 
 A ``REACQ`` bit requests a reacquire initialization at the channel's next pick.
 It keeps the delay line and the samples in flight.
@@ -600,8 +614,8 @@ itself waits for the following pick.
      - the commit waits for the following pick
    * - reset and reacquire due at one pick
      - full initialization
-   * - enable or reset and a pending commit
-     - a per-channel reset keeps the pending commit; an enable discards it
+   * - per-channel reset or disable and a pending commit
+     - a per-channel reset keeps the pending commit, and a disable discards it
    * - APB write to a W1C bit and a hardware set of that bit in one cycle
      - the bit stays set
    * - APB write clearing a counter and an event in one cycle
@@ -669,9 +683,10 @@ one more symbol. The scheduler picks a channel only with an output credit, so
 a retiring symbol always finds a place unless one of the two exceptions below
 applies.
 
-A channel whose queue is not empty and which has not sent for ``BLOCK_TIMEOUT``
-consecutive cycles is blocked. The reset value, 1024 cycles, is shorter than
-the 2,667 cycles in which a 128-entry partition fills at 8 Msym/s. While blocked,
+A channel whose queue has held a symbol without a send for ``BLOCK_TIMEOUT``
+consecutive cycles (one cycle when ``BLOCK_TIMEOUT`` is 0) is blocked. The
+reset value, 1024 cycles, is shorter than the 2,667 cycles in which a 128-entry
+partition fills at 8 Msym/s. While blocked,
 its queued symbols and every symbol it retires are dropped and counted, it
 always has an output credit, and it raises ``IRQ_STATUS`` bit 4 on entry. It
 leaves the blocked state in a cycle where it holds a sink credit and
@@ -700,7 +715,8 @@ partition without ever reaching the block timeout.
    * - channel without sink credit
      - symbols wait in the queue, channel not picked while its queue is full
      - none
-   * - channel unable to send for ``BLOCK_TIMEOUT`` cycles
+   * - queue holding a symbol without a send for ``BLOCK_TIMEOUT``
+       consecutive cycles
      - blocked, queued and retiring symbols dropped
      - ``CNT_DROP``, ``BLOCKED``, ``IRQ_STATUS`` bit 4
    * - retiring symbol finds its queue full
