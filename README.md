@@ -342,10 +342,6 @@ frequency search and are released as they stand, with their best figures.
   no assertion of it, so the top-level tests do not check it. The `make
   formal` proof at four channels builds its record from the scheduler's
   ports.
-- A refused write of the channel enable register still applies the
-  disables it holds, so `ENABLE` reads zero for a channel that the refused
-  write turned off. The interface specification says that such a write is
-  refused as a whole and does not say whether that covers its disables.
 - `top_search_restart` prints how many stale requests the engine skipped
   and gave up but does not check the counts. Only the cover points
   `cover_stale_request_dropped` and `cover_stale_service_given_up` of
