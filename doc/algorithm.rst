@@ -729,8 +729,9 @@ engine serves requests in order. It skips a request whose epoch differs from
 the channel's current epoch when the request reaches the head of the queue,
 and it discards the result of a request whose epoch differs when the result
 is ready, so a request made stale by an initialization never writes the
-table. A read of a stale capture may meet a write of the channel's new
-capture on one word, and its result is discarded.
+table. The engine reads a channel's capture only while the request is
+current, and gives the request up as soon as an initialization advances the
+epoch, so a read of a capture never meets a write of the channel's next one.
 
 The epoch cannot wrap onto a stale request. A request is served within
 21,760 cycles of being queued (4.7.7), and picks of one channel are at least

@@ -193,16 +193,18 @@ the channel in ``credit_dest``. A channel holds at most 63 credits. The sink
 must not return more.
 
 ``credit_restart`` is high during reset and in the first cycle after the
-internal reset is released. While it is high, ``credit_ready`` is low and the
-block holds no credits. When it falls the sink grants its free places, so the
+internal reset is released. ``credit_ready`` is low while it is high and high
+whenever it is low, and while it is high the block holds no credits. When it falls the sink grants its free places, so the
 block and its sink agree after a reset of either. A per-channel reset and a
 disable keep the channel's credits.
 
 The sink restarts the exchange without ``rst_n`` by driving ``credit_clear``
 high for one or more cycles, for example while it is itself in reset and has
 forgotten its places and the credits it had not returned. In every cycle in
-which ``credit_clear`` is high the block drops all its sink credits, a credit
-returned in that cycle included. ``credit_restart`` is high in every cycle
+which ``credit_clear`` is high the block drops all its sink credits at the end
+of the cycle, a credit returned in that cycle included. Within that cycle the
+credits held before it still count, so a send can start and a blocked channel
+can leave its blocked state. ``credit_restart`` is high in every cycle
 that follows a cycle in which ``credit_clear`` is high. It stays high while a
 symbol waits on ``m_axis`` (``m_axis_tvalid`` high and ``m_axis_tready`` low),
 and falls in the cycle after the first in which neither ``credit_clear`` is
@@ -579,7 +581,8 @@ cycle, but not the partition contents that the reset empties, and symbols
 removed from the queue by the reset are not counted in ``CNT_DROP``.
 ``SYMBOLS`` is cleared and a full initialization is requested at the next pick.
 The reset clears the channel's ``LOCK`` bit and ``STATUS`` bits 1 and 5 at the
-end of the reset cycle and keeps ``MER``, ``UPDATE_RATE``, the ``CNT_``
+end of the reset cycle, ends its blocked state (section 5) so that ``BLOCKED``
+and ``STATUS`` bit 2 clear at the end of the following cycle, and keeps ``MER``, ``UPDATE_RATE``, the ``CNT_``
 counters and ``APPLIED``, which changes at the next pick. A per-channel reset
 of a disabled channel has no effect beyond counting its discarded samples.
 
@@ -689,8 +692,11 @@ reset value, 1024 cycles, is shorter than the 2,667 cycles in which a 128-entry
 partition fills at 8 Msym/s. While blocked,
 its queued symbols and every symbol it retires are dropped and counted, it
 always has an output credit, and it raises ``IRQ_STATUS`` bit 4 on entry. It
-leaves the blocked state in a cycle where it holds a sink credit and
-``m_axis_tready`` is high.
+leaves the blocked state in a cycle where it holds a sink credit and no symbol
+waits on ``m_axis`` (``m_axis_tvalid`` low or ``m_axis_tready`` high), so a
+sink that raises ``m_axis_tready`` only for a valid symbol gets it back. A
+per-channel reset or a disable ends the blocked state and clears the block
+timer.
 
 A channel whose queue is full while its partition holds at least three quarters
 of its size also has an output credit. A symbol that retires into a full queue
@@ -749,7 +755,8 @@ two flops. While the internal reset is asserted, and in the first cycle after
 its release, ``s_axis_tready``, ``m_axis_tvalid``, ``credit_ready`` and
 ``pready`` are low and ``credit_restart`` is high. Every register returns to its
 reset value, every partition, FIFO and queue is emptied and every channel is
-disabled. A sample, a credit or an APB access in the second cycle after the
+disabled. A sample, a credit (unless ``credit_clear`` is high in the first
+cycle after the release) or an APB access in the second cycle after the
 release is accepted.
 
 A per-channel reset affects only its channel, as described in 4.3. Every other
