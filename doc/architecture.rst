@@ -240,6 +240,12 @@ widths come from ``sal_pkg``.
      - Frequency search
      - Carrier
      - registered
+   * - ``seed_written``
+     - 16 bits
+     - Frequency search
+     - Carrier
+     - registered, a channel's bit high for one cycle per write, as the
+       written entry first shows on ``seed_table``, read by assertions only
 
 A symbol is stale when its ``gen`` differs from ``chan_ctl.gen`` of its channel
 at retire, or when it retires in its channel's reset cycle (the generation

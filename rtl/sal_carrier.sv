@@ -17,6 +17,7 @@ module sal_carrier
     input  slot_t                          slot,
     input  rsp_t                           filter_rsp,
     input  seed_entry_t [NUM_CHANNELS-1:0] seed_table,
+    input  logic        [NUM_CHANNELS-1:0] seed_written,
     output retire_t                        retire,
     output capture_wr_t                    capture_wr
 );
@@ -688,9 +689,9 @@ module sal_carrier
   // The 10-bit epoch of seed_in_time meets a stale entry again after 1,024
   // initializations. The checks below follow every channel's epoch in 32
   // bits, from the steps of its slots, and give the table entry the wide
-  // epoch of the request it answers. A result equal to the entry it replaces
-  // is not seen as a write and fails seed_current_beyond_wrap, which takes
-  // 1,024 initializations of one channel without a seed and the same bin.
+  // epoch of the request it answers at each write that seed_written marks.
+  // The strobe is followed rather than the entry's value, because a new
+  // entry can equal the one it replaces.
   localparam int unsigned WIDE_EPOCH_W = 32;
 
   typedef logic [WIDE_EPOCH_W-1:0] wide_epoch_t;
@@ -706,7 +707,6 @@ module sal_carrier
   wide_epoch_t [NUM_CHANNELS-1:0] request_epoch_q;
   logic        [NUM_CHANNELS-1:0] request_made;
   logic        [NUM_CHANNELS-1:0] request_made_q;
-  seed_entry_t [NUM_CHANNELS-1:0] entry_q;
   wide_epoch_t [NUM_CHANNELS-1:0] entry_epoch;
   wide_epoch_t [NUM_CHANNELS-1:0] entry_epoch_q;
   logic        [NUM_CHANNELS-1:0] entry_known;
@@ -720,7 +720,7 @@ module sal_carrier
   assign update_wide_epoch = widen_epoch(wide_epoch_q[update_header.channel], update_header.epoch);
 
   // The request's slot is the channel's latest, so its epoch is read
-  // against the channel's wide epoch. A changed entry answers the latest
+  // against the channel's wide epoch. A written entry answers the latest
   // request when its epoch matches, and no other.
   always_comb begin
     request_epoch = request_epoch_q;
@@ -734,7 +734,7 @@ module sal_carrier
     entry_epoch = entry_epoch_q;
     entry_known = entry_known_q;
     for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (seed_table[channel] != entry_q[channel]) begin
+      if (seed_written[channel]) begin
         entry_epoch[channel] = request_epoch[channel];
         entry_known[channel] = seed_table[channel].valid && request_made[channel]
             && seed_table[channel].epoch == request_epoch[channel][EPOCH_W-1:0];
@@ -748,7 +748,6 @@ module sal_carrier
       epoch_seen_q    <= '0;
       request_epoch_q <= '0;
       request_made_q  <= '0;
-      entry_q         <= '0;
       entry_epoch_q   <= '0;
       entry_known_q   <= '0;
     end else begin
@@ -758,7 +757,6 @@ module sal_carrier
       end
       request_epoch_q <= request_epoch;
       request_made_q  <= request_made;
-      entry_q         <= seed_table;
       entry_epoch_q   <= entry_epoch;
       entry_known_q   <= entry_known;
     end

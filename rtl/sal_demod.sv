@@ -81,6 +81,7 @@ module sal_demod
   capture_wr_t                                        carrier_capture_wr;
   capture_wr_t                                        capture_wr;
   seed_entry_t     [NUM_CHANNELS-1:0]                 seed_table;
+  logic            [NUM_CHANNELS-1:0]                 seed_written;
   logic                                               retire_live;
 
   // --------------------------------------------------------------------------
@@ -231,14 +232,15 @@ module sal_demod
       .capture_wr_t(capture_wr_t),
       .seed_entry_t(seed_entry_t)
   ) u_carrier (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .cfg       (cfg),
-      .slot      (slot),
-      .filter_rsp(filter_rsp),
-      .seed_table(seed_table),
-      .retire    (retire),
-      .capture_wr(carrier_capture_wr)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .cfg         (cfg),
+      .slot        (slot),
+      .filter_rsp  (filter_rsp),
+      .seed_table  (seed_table),
+      .seed_written(seed_written),
+      .retire      (retire),
+      .capture_wr  (carrier_capture_wr)
   );
 
   // --------------------------------------------------------------------------
@@ -260,7 +262,8 @@ module sal_demod
       .rst_n       (rst_sync_n),
       .capture_wr  (capture_wr),
       .search_epoch(search_epoch),
-      .seed_table  (seed_table)
+      .seed_table  (seed_table),
+      .seed_written(seed_written)
   );
 
   // --------------------------------------------------------------------------

@@ -12,7 +12,8 @@ module sal_freq_search
     input  logic                           rst_n,
     input  capture_wr_t                    capture_wr,
     input  epoch_t      [NUM_CHANNELS-1:0] search_epoch,
-    output seed_entry_t [NUM_CHANNELS-1:0] seed_table
+    output seed_entry_t [NUM_CHANNELS-1:0] seed_table,
+    output logic        [NUM_CHANNELS-1:0] seed_written
 );
 
   // --------------------------------------------------------------------------
@@ -597,6 +598,15 @@ module sal_freq_search
       seed_table[service.channel].valid <= 1'b1;
       seed_table[service.channel].epoch <= service.epoch;
       seed_table[service.channel].bin   <= peak_bin;
+    end
+  end
+
+  // Write strobe, high with the entry it marks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_written <= '0;
+    end else begin
+      seed_written <= NUM_CHANNELS'(seed_write) << service.channel;
     end
   end
 

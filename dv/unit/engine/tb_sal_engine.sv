@@ -54,6 +54,7 @@ module tb_sal_engine;
   filter_rsp_t                    filter_rsp;
   retire_t                        retire;
   seed_entry_t [NUM_CHANNELS-1:0] seed_table;
+  logic        [NUM_CHANNELS-1:0] seed_written;
   capture_wr_t                    capture_wr;
 
   sal_equalizer #(
@@ -77,14 +78,15 @@ module tb_sal_engine;
       .capture_wr_t(capture_wr_t),
       .seed_entry_t(seed_entry_t)
   ) u_carrier (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .slot      (slot),
-      .filter_rsp(filter_rsp),
-      .seed_table(seed_table),
-      .retire    (retire),
-      .capture_wr(capture_wr)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .slot        (slot),
+      .filter_rsp  (filter_rsp),
+      .seed_table  (seed_table),
+      .seed_written(seed_written),
+      .retire      (retire),
+      .capture_wr  (capture_wr)
   );
 
   // ==========================================================================
@@ -777,6 +779,7 @@ module tb_sal_engine;
     if (word == CAPTURE_WORDS - 1) begin
       bin = sal_search_model::peak(captured[record.channel], power);
       seed_table[record.channel] = '{valid: 1'b1, epoch: capture_wr.epoch, bin: bin};
+      seed_written[record.channel] = 1'b1;
       hits["capture last"]++;
     end
   endtask
@@ -848,6 +851,9 @@ module tb_sal_engine;
     slot_record             filter_record;
     slot_record             retire_record;
     logic       [ROW_W-1:0] row_number;
+
+    // A seed write strobe lasts one cycle
+    seed_written = '0;
 
     // Active configuration as registered by Control
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -973,6 +979,7 @@ module tb_sal_engine;
     glb.search_en = 1'b1;
     glb.search_start = SEARCH_START_W'(search_start);
     seed_table = '0;
+    seed_written = '0;
     small_mu_percent = 10;
     init_permille = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin

@@ -47,6 +47,7 @@ module tb_sal_freq_search;
   capture_wr_t                    capture_wr;
   epoch_t      [NUM_CHANNELS-1:0] search_epoch;
   seed_entry_t [NUM_CHANNELS-1:0] seed_table;
+  logic        [NUM_CHANNELS-1:0] seed_written;
 
   sal_freq_search #(
       .capture_wr_t(capture_wr_t),
@@ -56,7 +57,8 @@ module tb_sal_freq_search;
       .rst_n       (rst_n),
       .capture_wr  (capture_wr),
       .search_epoch(search_epoch),
-      .seed_table  (seed_table)
+      .seed_table  (seed_table),
+      .seed_written(seed_written)
   );
 
   // ==========================================================================
