@@ -125,6 +125,7 @@ module tb_sal_freq_search;
   int unsigned     stale_capturing;
   int unsigned     grace_writes;
   int unsigned     tie_requests;
+  int unsigned     equal_rewrites;
   int unsigned     bins_hit         [      POINTS];
   longint unsigned burst_worst;
   longint unsigned burst_gap;
@@ -207,7 +208,7 @@ module tb_sal_freq_search;
     end
     if (match < 0) begin
       error($sformatf(
-            "channel %0d table changed from %s to %s without a current request",
+            "channel %0d written from %s to %s without a current request",
             int'(c),
             show_entry(
                 table_seen[c]
@@ -297,11 +298,36 @@ module tb_sal_freq_search;
     open.delete(match);
   endfunction
 
+  // Every strobe is one write and answers one request. An entry that
+  // changes without its strobe is still matched to a request, so that the
+  // missing strobe is reported once.
   function automatic void check_table();
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if ($isunknown(seed_table[c])) begin
-        error($sformatf("channel %0d table entry unknown", c));
+      if ($isunknown(seed_table[c]) || $isunknown(seed_written[c])) begin
+        error($sformatf(
+              "channel %0d table entry %s, write strobe %b unknown",
+              c,
+              show_entry(
+                  seed_table[c]
+              ),
+              seed_written[c]
+              ));
+      end else if (seed_written[c]) begin
+        if (seed_table[c] == table_seen[c]) begin
+          equal_rewrites++;
+        end
+        table_write(chan_t'(c), seed_table[c]);
       end else if (seed_table[c] != table_seen[c]) begin
+        error($sformatf(
+              "channel %0d table changed from %s to %s without a write strobe",
+              c,
+              show_entry(
+                  table_seen[c]
+              ),
+              show_entry(
+                  seed_table[c]
+              )
+              ));
         table_write(chan_t'(c), seed_table[c]);
       end
       table_seen[c] = seed_table[c];
@@ -984,6 +1010,33 @@ module tb_sal_freq_search;
   endtask
 
   // ==========================================================================
+  // Epoch wrap: a rewrite equal to the entry it replaces
+  // ==========================================================================
+  // After 2^EPOCH_W initializations without a capture the channel's epoch
+  // repeats, and the same tone gives the same bin, so the new entry equals
+  // the old one and only the strobe shows the write.
+  task automatic epoch_wrap();
+    search_capture_t entries;
+    chan_t           channel;
+    int unsigned     rewrites_before;
+
+    drain();
+    channel = chan_t'($urandom_range(NUM_CHANNELS - 1));
+    entries = tone(random_int(-128, 127), 100.0, 0.0, 1'b1);
+    capture(channel, entries, "epoch wrap");
+    drain();
+    for (int unsigned k = 0; k < (1 << EPOCH_W) - 1; k++) begin
+      advance(channel);
+    end
+    rewrites_before = equal_rewrites;
+    capture(channel, entries, "epoch wrap");
+    drain();
+    if (equal_rewrites == rewrites_before) begin
+      error($sformatf("channel %0d epoch wrap made no equal rewrite", int'(channel)));
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -1004,6 +1057,7 @@ module tb_sal_freq_search;
     stale_capturing = 0;
     grace_writes = 0;
     tie_requests = 0;
+    equal_rewrites = 0;
     burst_worst = 0;
     burst_gap = 0;
     for (int b = 0; b < int'(POINTS); b++) begin
@@ -1027,6 +1081,9 @@ module tb_sal_freq_search;
       if ($isunknown(seed_table[c]) || seed_table[c].valid !== 1'b0) begin
         error($sformatf("channel %0d table entry %s after reset", c, show_entry(seed_table[c])));
       end
+      if (seed_written[c] !== 1'b0) begin
+        error($sformatf("channel %0d write strobe %b after reset", c, seed_written[c]));
+      end
       table_seen[c] = seed_table[c];
     end
     checking = 1'b1;
@@ -1040,6 +1097,7 @@ module tb_sal_freq_search;
       burst(1'b1);
     end
     burst(1'b0);
+    epoch_wrap();
     drain();
 
     // Summary
@@ -1051,6 +1109,7 @@ module tb_sal_freq_search;
              stale_waiting, stale_in_service, stale_capturing);
     $display("writes within %0d cycles of their advance: %0d", STALE_GRACE, grace_writes);
     $display("requests with tied peaks: %0d", tie_requests);
+    $display("rewrites equal to the entry they replace: %0d", equal_rewrites);
     $display("request-to-seed: alone %0d, worst %0d (%s), burst worst %0d, burst gap %0d cycles",
              worst_alone, worst_latency, worst_kind, burst_worst, burst_gap);
     $display("bounds: service %0d, seventeen requests %0d, seed deadline %0d cycles", SERVICE_MAX,
