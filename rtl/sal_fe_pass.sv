@@ -74,10 +74,8 @@ module sal_fe_pass
   localparam logic signed [GAIN_SUM_W-1:0] GAIN_MAX = GAIN_SUM_W'((1 << AGC_GAIN_W) - 1);
   localparam logic signed [STEP_W-1:0] STEP_MAX = {1'b0, {(STEP_W - 1) {1'b1}}};
   localparam logic signed [STEP_W-1:0] STEP_MIN = {1'b1, {(STEP_W - 1) {1'b0}}};
-  localparam logic signed [LOOP_SUM_W-1:0] INTEG_MAX = LOOP_SUM_W'({
-    1'b0, {(TR_INTEG_W - 1) {1'b1}}
-  });
-  localparam logic signed [LOOP_SUM_W-1:0] INTEG_MIN = -INTEG_MAX - LOOP_SUM_W'(1);
+  localparam logic signed [LOOP_SUM_W-1:0] INTEG_MAX = LOOP_SUM_W'(TR_INTEG_LIMIT);
+  localparam logic signed [LOOP_SUM_W-1:0] INTEG_MIN = -INTEG_MAX;
   localparam logic signed [LOOP_SUM_W-1:0] ADJUST_MAX = LOOP_SUM_W'(TR_STEP_LIMIT);
   localparam logic signed [LOOP_SUM_W-1:0] ADJUST_MIN = -ADJUST_MAX;
   localparam logic [NCO_SUM_W-1:0] NCO_ONE = NCO_SUM_W'(1) << NCO_W;
@@ -585,6 +583,16 @@ module sal_fe_pass
   assert property (@(posedge clk) disable iff (!rst_n)
                    done |-> LOOP_SUM_W'(s14_held_step_adj) <= ADJUST_MAX
                    && LOOP_SUM_W'(s14_held_step_adj) >= ADJUST_MIN);
+
+  integ_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write && has_output && s14_on_time |-> LOOP_SUM_W'(s14_integ) <= INTEG_MAX
+                   && LOOP_SUM_W'(s14_integ) >= INTEG_MIN);
+
+  step_adj_write_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write && has_output && s14_on_time |-> LOOP_SUM_W'(s14_step_adj) <= ADJUST_MAX
+                   && LOOP_SUM_W'(s14_step_adj) >= ADJUST_MIN);
 
   gain_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
