@@ -125,6 +125,8 @@ module tb_sal_fe_reduced;
   int unsigned                        taken_since_reset  [ REDUCED_CHANNELS];
   int unsigned                        saturated_channels;
   int unsigned                        unserved_resets;
+  int unsigned                        integ_limits;
+  int unsigned                        step_limits;
 
   function automatic bit chance(input int unsigned permille);
     return $urandom_range(999) < permille;
@@ -244,6 +246,19 @@ module tb_sal_fe_reduced;
       end
       requests_compared++;
     end
+  endfunction
+
+  // Timing-loop write-backs at a limit, on the full front end
+  function automatic void count_limits();
+    longint integ;
+    longint step_adj;
+    if (!(u_full.u_pass.write && u_full.u_pass.has_output && u_full.u_pass.s14_on_time)) begin
+      return;
+    end
+    integ = longint'(u_full.u_pass.s14_integ);
+    step_adj = longint'(u_full.u_pass.s14_step_adj);
+    integ_limits += (integ == longint'(TR_INTEG_LIMIT) || integ == -longint'(TR_INTEG_LIMIT));
+    step_limits += (step_adj == longint'(TR_STEP_LIMIT) || step_adj == -longint'(TR_STEP_LIMIT));
   endfunction
 
   // ==========================================================================
@@ -381,6 +396,7 @@ module tb_sal_fe_reduced;
     // Requests of this cycle
     #1;
     compare_requests();
+    count_limits();
     if (full_req.valid) begin
       sample_t sample;
       channel = int'(full_req.channel);
@@ -439,6 +455,8 @@ module tb_sal_fe_reduced;
     full_fifo_cycles = 0;
     inactive_cycles = 0;
     unserved_resets = 0;
+    integ_limits = 0;
+    step_limits = 0;
     setup_channels();
     full_ctl = '{active: '0, chan_reset: '0, gen: '0};
     for (int c = 0; c < REDUCED_CHANNELS; c++) begin
@@ -515,8 +533,11 @@ module tb_sal_fe_reduced;
              reset_count, reset_in_pass, unserved_resets, inactive_cycles);
     $display("channel-cycles with a full T/2 FIFO %0d, channels past %0d samples %0d",
              full_fifo_cycles, AGC_COUNT_MAX, saturated_channels);
+    $display("timing-loop write-backs at the integrator limit %0d, at the step limit %0d",
+             integ_limits, step_limits);
     if (outputs_compared == 0 || reset_in_pass == 0 || unserved_resets == 0
-        || inactive_cycles == 0 || full_fifo_cycles == 0 || saturated_channels == 0) begin
+        || inactive_cycles == 0 || full_fifo_cycles == 0 || saturated_channels == 0
+        || integ_limits == 0 || step_limits == 0) begin
       $fatal(1, "FAIL: stimulus missed a case");
     end
     if (errors != 0) begin

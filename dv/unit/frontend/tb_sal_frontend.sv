@@ -80,9 +80,16 @@ module tb_sal_frontend;
     sample_t sample;
   } response_t;
 
+  // Timing-loop state after an on-time output
+  typedef struct {
+    longint integ;
+    longint step_adj;
+  } loop_t;
+
   sal_fe_model                    model               [     NUM_CHANNELS];
   queued_t                        ingress             [     NUM_CHANNELS] [$];
   t2_t                            expected            [     NUM_CHANNELS] [$];
+  loop_t                          loop_expected       [     NUM_CHANNELS] [$];
   response_t                      response_pipe       [SAMPLE_RD_LATENCY];
   t2_t                            pair_expected       [                2];
   logic                           pair_due;
@@ -120,6 +127,13 @@ module tb_sal_frontend;
   logic        [ AID_COUNT_W-1:0] restart_fast_len;
   logic        [             4:0] restart_fast_shift;
 
+  // Timing-loop write-backs checked, and those at each limit
+  int unsigned                    loops_checked;
+  int unsigned                    integ_high;
+  int unsigned                    integ_low;
+  int unsigned                    step_high;
+  int unsigned                    step_low;
+
   // A new sample enters the ingress queue and the model at once, because the
   // model output depends only on the sample sequence.
   task automatic arrive(input chan_t channel);
@@ -133,6 +147,12 @@ module tb_sal_frontend;
     end
     model[channel].push_sample(int'(entry.sample.i), int'(entry.sample.q), produced);
     entry.outputs = produced.size();
+
+    // Outputs alternate, so a sample releases at most one on-time output
+    if (entry.outputs == 2 || (entry.outputs == 1 && !model[channel].on_time)) begin
+      loop_expected[channel].push_back('{integ: model[channel].integ,
+                                       step_adj: model[channel].step_adj});
+    end
     if (entry.outputs == 2) begin
       two_output_samples++;
     end
@@ -152,6 +172,40 @@ module tb_sal_frontend;
     if (errors >= MAX_ERRORS) begin
       $fatal(1, "FAIL: %0d mismatches", errors);
     end
+  endfunction
+
+  // On-time write-back of the pass ending in this cycle
+  function automatic void check_loop();
+    chan_t  channel;
+    loop_t  want;
+    longint got_integ;
+    longint got_step_adj;
+    if (!(u_dut.u_pass.write && u_dut.u_pass.has_output && u_dut.u_pass.s14_on_time)) begin
+      return;
+    end
+    channel = chan_t'(u_dut.u_pass.done_channel);
+    if (loop_expected[channel].size() == 0) begin
+      fail_case($sformatf("channel %0d timing-loop write-back the model did not release", channel));
+      return;
+    end
+    want = loop_expected[channel].pop_front();
+    got_integ = longint'(u_dut.u_pass.s14_integ);
+    got_step_adj = longint'(u_dut.u_pass.s14_step_adj);
+    if (got_integ != want.integ || got_step_adj != want.step_adj) begin
+      fail_case($sformatf(
+                "channel %0d integ %0d step_adj %0d, model %0d %0d",
+                channel,
+                got_integ,
+                got_step_adj,
+                want.integ,
+                want.step_adj
+                ));
+    end
+    loops_checked++;
+    integ_high += (want.integ == longint'(TR_INTEG_LIMIT));
+    integ_low += (want.integ == -longint'(TR_INTEG_LIMIT));
+    step_high += (want.step_adj == longint'(TR_STEP_LIMIT));
+    step_low += (want.step_adj == -longint'(TR_STEP_LIMIT));
   endfunction
 
   // ==========================================================================
@@ -276,6 +330,7 @@ module tb_sal_frontend;
       chan_ctl.chan_reset[reset_channel] = 1'b1;
       ingress[reset_channel].delete();
       expected[reset_channel].delete();
+      loop_expected[reset_channel].delete();
       model[reset_channel].reset();
       taken_since_reset[reset_channel] = 0;
       reset_count++;
@@ -292,6 +347,7 @@ module tb_sal_frontend;
         reset_armed[c] = 1'b0;
         ingress[c].delete();
         expected[c].delete();
+        loop_expected[c].delete();
         model[c].set_fast_start(int'(restart_fast_len), int'(restart_fast_shift));
         model[c].reset();
         taken_since_reset[c] = 0;
@@ -365,8 +421,9 @@ module tb_sal_frontend;
       end
     end
 
-    // Request of this cycle
+    // Request and write-back of this cycle
     #1;
+    check_loop();
     if (sample_req.valid) begin
       int unsigned channel;
       queued_t     entry;
@@ -522,7 +579,7 @@ module tb_sal_frontend;
     // Everything the model released was produced, and nothing else
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (ingress[c].size() != 0 || int'(t2_count[c]) != expected[c].size()
-          || expected[c].size() >= 2) begin
+          || expected[c].size() >= 2 || loop_expected[c].size() != 0) begin
         fail_case($sformatf(
                   "channel %0d after drain: %0d samples left, t2_count %0d, model %0d",
                   c,
@@ -589,11 +646,16 @@ module tb_sal_frontend;
     $display("samples with no output %0d, with two outputs %0d", zero_output_samples,
              two_output_samples);
     $display("channel-cycles with a full T/2 FIFO %0d", full_fifo_cycles);
+    $display(
+        "timing-loop write-backs %0d, integ at +%0d %0d -%0d %0d, step_adj at +%0d %0d -%0d %0d",
+        loops_checked, TR_INTEG_LIMIT, integ_high, TR_INTEG_LIMIT, integ_low, TR_STEP_LIMIT,
+        step_high, TR_STEP_LIMIT, step_low);
     $display("samples under the fast shift %0d, under agc_shift %0d, channels past %0d samples %0d",
              fast_samples, slow_samples, AGC_COUNT_MAX, saturated_channels);
     if (reset_in_pass == 0 || two_output_samples == 0 || zero_output_samples == 0
         || full_fifo_cycles == 0 || fast_samples == 0 || slow_samples == 0
-        || saturated_channels == 0) begin
+        || saturated_channels == 0 || integ_high == 0 || integ_low == 0 || step_high == 0
+        || step_low == 0) begin
       $fatal(1, "FAIL: stimulus missed a case");
     end
     if (errors != 0) begin
