@@ -156,8 +156,10 @@ class sal_fe_model;
     if (on_time) begin
       detector = mid_i * (y_i - prev_i) + mid_q * (y_q - prev_q);
       detector_scaled = detector * (ONE <<< 16);
-      integ = sat(integ + (detector_scaled >>> tr_ki), TR_INTEG_W);
-      step_adj = clamp((detector_scaled >>> tr_kp) + integ, -(ONE <<< 29), ONE <<< 29);
+      integ =
+          clamp(integ + (detector_scaled >>> tr_ki), -TR_INTEG_LIMIT_MODEL, TR_INTEG_LIMIT_MODEL);
+      step_adj =
+          clamp((detector_scaled >>> tr_kp) + integ, -TR_STEP_LIMIT_MODEL, TR_STEP_LIMIT_MODEL);
       prev_i = y_i;
       prev_q = y_q;
     end else begin

@@ -51,6 +51,8 @@ AGC_COUNT_MAX  = 4095
 TRIAL_ANGLE    = math.radians(18.0)
 CORDIC_SHIFT   = 4096.0
 ZERO_ANGLE     = 14587.0
+TR_INTEG_LIMIT = 2.0 ** -8
+TR_STEP_LIMIT  = 2.0 ** -4
 
 LOOP_ACQ        = 0
 LOOP_TRK        = 1
@@ -247,8 +249,8 @@ def gardner(mid, y, prev):
 def timing_loop(e, integ, cfg):
     """PI loop, in input samples (2^32 in the algorithm)."""
     scaled = e * 2.0 ** -16
-    integ = min(max(integ + scaled * 2.0 ** -cfg.tr_ki, -0.5), 0.5)
-    step_adj = min(max(scaled * 2.0 ** -cfg.tr_kp + integ, -0.125), 0.125)
+    integ = min(max(integ + scaled * 2.0 ** -cfg.tr_ki, -TR_INTEG_LIMIT), TR_INTEG_LIMIT)
+    step_adj = min(max(scaled * 2.0 ** -cfg.tr_kp + integ, -TR_STEP_LIMIT), TR_STEP_LIMIT)
     return integ, step_adj
 
 

@@ -179,8 +179,10 @@ class FrontEnd:
         if self.on_time:
             detector = sum(self.mid[p] * (output[p] - self.prev[p]) for p in range(2))
             scaled = detector * 65536
-            self.integ = saturate(self.integ + (scaled >> self.tr_ki), 32)
-            self.step_adj = clamp((scaled >> self.tr_kp) + self.integ, -(1 << 29), 1 << 29)
+            self.integ = clamp(self.integ + (scaled >> self.tr_ki), -TR_INTEG_LIMIT,
+                               TR_INTEG_LIMIT)
+            self.step_adj = clamp((scaled >> self.tr_kp) + self.integ, -TR_STEP_LIMIT,
+                                  TR_STEP_LIMIT)
             self.prev = output
         else:
             self.mid = output
@@ -191,6 +193,8 @@ class FrontEnd:
 
 
 FARROW_SIXTH = 10923
+TR_INTEG_LIMIT = 1 << 24
+TR_STEP_LIMIT = 1 << 28
 
 
 # ============================================================================

@@ -110,7 +110,7 @@ module tb_sal_model;
       "seed_bin"
   };
 
-  localparam string COVER_NAMES[31] = '{
+  localparam string COVER_NAMES[33] = '{
       "declare",
       "locked",
       "saturation",
@@ -141,7 +141,9 @@ module tb_sal_model;
       "search seed",
       "search seed locked",
       "search off",
-      "gain1 increment lock"
+      "gain1 increment lock",
+      "timing integrator limit",
+      "timing step limit"
   };
 
   string       vectors;
@@ -245,6 +247,12 @@ module tb_sal_model;
       got[9]  = sext(64'(state.integ), TR_INTEG_W);
       got[10] = sext(64'(state.step_adj), TR_INTEG_W);
       got[11] = zext(64'(state.agc_count), AID_COUNT_W);
+      if (fe.integ == TR_INTEG_LIMIT_MODEL || fe.integ == -TR_INTEG_LIMIT_MODEL) begin
+        seen["timing integrator limit"]++;
+      end
+      if (fe.step_adj == TR_STEP_LIMIT_MODEL || fe.step_adj == -TR_STEP_LIMIT_MODEL) begin
+        seen["timing step limit"]++;
+      end
       if (state.hist[0].i != T2_W'(fe.hist_i[0]) || state.prev.q != T2_W'(fe.prev_q)
           || state.mid.i != T2_W'(fe.mid_i) || state.hist[3].q != T2_W'(fe.hist_q[3])) begin
         $fatal(1, "FAIL: packed front-end state disagrees with the model fields");
