@@ -169,8 +169,8 @@ output. ``tr_kp`` and ``tr_ki`` are per channel.
      - 2^24
      - 1/256 of a raw sample, 0.39% of the rate
    * - ``TR_STEP_LIMIT``
-     - 2^28
-     - 1/16 of a raw sample
+     - 2^29
+     - 1/8 of a raw sample
 
 The integrator limit is the loop's pull-in range. Samples whose rate differs
 from twice the symbol rate by less than 0.39% are tracked, and from either
@@ -181,10 +181,11 @@ that range. A reacquire therefore leaves the timing loop alone, and a channel
 whose signal returns after noise is pulled in by its own loop.
 
 The step limit bounds the rate at which the front end produces T/2 samples at
-16/15 of the rate of its raw samples, whatever they carry and at every
-``FRONT`` value. This lies inside the one-eighth margin of the scheduler's
-rate credit, so a channel whose samples arrive at its programmed rate never
-backs up into its partition.
+8/7 of the rate of its raw samples, whatever they carry and at every ``FRONT``
+value. The scheduler's rate credit is sized to serve that rate, with samples
+up to the pull-in range fast (*Salerno-DEMOD Microarchitecture*, section 5), so a
+channel whose samples arrive at its programmed rate never backs up into its
+partition.
 
 2.5 NCO
 -------

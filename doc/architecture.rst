@@ -294,8 +294,13 @@ above the parameter hold no state and are never picked, and their
 A channel is eligible when it is active and not in reset, has at least two T/2
 samples, has an output credit, is not in flight and holds at least one rate
 credit. Each cycle an active channel's rate credit grows by
-``rate + (rate >> 3)`` and is capped at four symbols, and a pick in the same
-cycle then charges one symbol. The credit of a channel that is not active, or
+``rate + (rate >> 3) + (rate >> 5)`` and is capped at four symbols, and a pick
+in the same cycle then charges one symbol. The margin of 5/32 over the
+programmed rate covers the front end at its step limit, which produces T/2
+samples at 8/7 of its raw sample rate, with raw samples up to the 0.39% of the
+timing loop's pull-in range fast (1.147 of the programmed rate), and the
+truncation of both shifts at the lowest rate. At the admission cap of 96
+Msym/s that demand comes to 110.1 Msym/s, within the engine's 111. The credit of a channel that is not active, or
 is in its reset cycle, is zero. The round-robin order passes
 an eligible channel over at most once per other channel, so its slot starts
 within 15 slots of its becoming eligible plus the slot alignment and prefetch,

@@ -105,7 +105,7 @@ package sal_pkg;
   localparam int unsigned NCO_W = 32;
   localparam int unsigned TR_INTEG_W = 32;
   localparam int unsigned TR_INTEG_LIMIT = 1 << 24;
-  localparam int unsigned TR_STEP_LIMIT = 1 << 28;
+  localparam int unsigned TR_STEP_LIMIT = 1 << 29;
   localparam int unsigned FARROW_SIXTH = 10923;
 
   localparam int unsigned CORDIC_STAGES = 14;

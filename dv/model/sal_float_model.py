@@ -52,7 +52,7 @@ TRIAL_ANGLE    = math.radians(18.0)
 CORDIC_SHIFT   = 4096.0
 ZERO_ANGLE     = 14587.0
 TR_INTEG_LIMIT = 2.0 ** -8
-TR_STEP_LIMIT  = 2.0 ** -4
+TR_STEP_LIMIT  = 2.0 ** -3
 
 LOOP_ACQ        = 0
 LOOP_TRK        = 1

@@ -65,7 +65,7 @@ localparam longint FARROW_DIVIDE = 64'sd10923;
 localparam longint TAP_UNITY = 64'sd65536;
 localparam longint GAIN_UNITY = 64'sd16384;
 localparam longint TR_INTEG_LIMIT_MODEL = ONE <<< 24;
-localparam longint TR_STEP_LIMIT_MODEL = ONE <<< 28;
+localparam longint TR_STEP_LIMIT_MODEL = ONE <<< 29;
 
 localparam longint ATAN_TABLE[MODEL_STAGES] = '{
     8192,

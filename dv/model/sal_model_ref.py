@@ -194,7 +194,7 @@ class FrontEnd:
 
 FARROW_SIXTH = 10923
 TR_INTEG_LIMIT = 1 << 24
-TR_STEP_LIMIT = 1 << 28
+TR_STEP_LIMIT = 1 << 29
 
 
 # ============================================================================
