@@ -165,7 +165,9 @@ module sal_scheduler
     logic [CREDIT_SUM_W-1:0] grown;
     logic [    CREDIT_W-1:0] capped;
 
-    assign increment = INCREMENT_W'(cfg.chan[c].rate) + INCREMENT_W'(cfg.chan[c].rate >> 3);
+    // The margin of 5/32 serves the front end at its step limit
+    assign increment = INCREMENT_W'(cfg.chan[c].rate) + INCREMENT_W'(cfg.chan[c].rate >> 3) +
+        INCREMENT_W'(cfg.chan[c].rate >> 5);
     assign grown = CREDIT_SUM_W'(credit[c]) + CREDIT_SUM_W'(increment);
     assign capped = (grown > CREDIT_SUM_W'(CREDIT_BURST)) ? CREDIT_BURST : grown[CREDIT_W-1:0];
 

@@ -114,7 +114,8 @@ module fv_sal_sched_fair
 
     assign credit[c] = credit_before_pick[c] - (pick_onehot[c] ? CREDIT_ONE : '0);
 
-    assign increment = INCREMENT_W'(cfg.chan[c].rate) + INCREMENT_W'(cfg.chan[c].rate >> 3);
+    assign increment = INCREMENT_W'(cfg.chan[c].rate) + INCREMENT_W'(cfg.chan[c].rate >> 3) +
+        INCREMENT_W'(cfg.chan[c].rate >> 5);
     assign grown = CREDIT_SUM_W'(credit[c]) + CREDIT_SUM_W'(increment);
     assign capped = (grown > CREDIT_SUM_W'(CREDIT_BURST)) ? CREDIT_BURST : grown[CREDIT_W-1:0];
 

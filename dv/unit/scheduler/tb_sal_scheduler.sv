@@ -130,7 +130,7 @@ module tb_sal_scheduler;
 
   function automatic longint grown(input longint value, input logic [RATE_W-1:0] rate);
     longint sum;
-    sum = value + longint'(rate) + longint'(RATE_W'(rate >> 3));
+    sum = value + longint'(rate) + longint'(RATE_W'(rate >> 3)) + longint'(RATE_W'(rate >> 5));
     return sum > CREDIT_CAP ? CREDIT_CAP : sum;
   endfunction
 
@@ -537,7 +537,7 @@ module tb_sal_scheduler;
     $display("MEASURE solo_turnaround_max %0d", gap_max);
     $display("MEASURE solo_symbols_per_cycle %0.5f", rate_measured);
     $display("MEASURE solo_credit_rate %0.5f",
-             real'(RATE_MAX + (RATE_MAX >> 3)) / real'(CREDIT_UNIT));
+             real'(RATE_MAX + (RATE_MAX >> 3) + (RATE_MAX >> 5)) / real'(CREDIT_UNIT));
     if (gap_max > TURNAROUND_LIMIT) begin
       fail($sformatf(
            "lone channel turned around in %0d cycles, limit %0d", gap_max, TURNAROUND_LIMIT));
