@@ -368,6 +368,17 @@ top_isolation_SOLO := $(filter-out 05,$(SOLO_CHANNELS))
 $(BUILD_DIR)/top_isolation/status: $(BUILD_DIR)/top_solo/status $(BUILD_DIR)/stim/iso16/done FORCE
 	$(call top_traffic,top_isolation,isolation)
 
+# Ten channels fed noise for 1.2 M cycles and then their signal, beside four
+# fed the signal throughout, all at 3.8 Msym/s with sink credits and
+# m_axis_tready always available
+TESTS += top_noise_return
+top_noise_return_ARGS := +test=noise_return +seed=30 +stim=$(BUILD_DIR)/stim/noise_return \
+  +stim_alt=$(BUILD_DIR)/stim/noise_return_alt +out=$(BUILD_DIR)/top_noise_return \
+  +max_cycles=3000000
+$(BUILD_DIR)/top_noise_return/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/noise_return/done \
+  $(BUILD_DIR)/stim/noise_return_alt/done FORCE
+	$(call top_traffic,top_noise_return,noise_return)
+
 TESTS += top_tready_stall
 top_tready_stall_ARGS := +test=tready_stall +seed=6 +stim=$(BUILD_DIR)/stim/mix16 \
   +out=$(BUILD_DIR)/top_tready_stall

@@ -1451,7 +1451,7 @@ module tb_sal_demod;
       end
       default: begin
         if (!acq_profile() && !scenario_profile() && !seed_profile() && !mirror_profile()
-            && !rules_profile() && !sweep_profile()) begin
+            && !rules_profile() && !sweep_profile() && !noise_return_profile()) begin
           $fatal(1, "FAIL: unknown test '%s'", test_name);
         end
       end
@@ -1751,6 +1751,9 @@ module tb_sal_demod;
             sweep_test(handled);
           end
           if (!handled) begin
+            noise_return_test(handled);
+          end
+          if (!handled) begin
             fail("no sequence for this test");
           end
         end
@@ -1772,6 +1775,7 @@ module tb_sal_demod;
   `include "sal_mirror_tests.svh"
   `include "sal_enable_tests.svh"
   `include "sal_reset_sweep_tests.svh"
+  `include "sal_noise_return_tests.svh"
 
 `ifdef SAL_COVER
   `include "sal_cover.svh"
