@@ -75,7 +75,9 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        declarations and taps deposits turned by 72 degrees
    * - ``sal_frontend``
      - the front end against the model on sixteen channels, with per-channel
-       resets at random offsets of passes, and its service rate
+       resets at random offsets of passes, every on-time write-back of the
+       timing loop compared with the model and required to reach both limits
+       of the integrator and of the step, and its service rate
    * - ``sal_engine``
      - the equalizer engine with the carrier against the model, all five
        constellations, both-flags-clear symbols, saturation, phase wrap and
@@ -89,17 +91,26 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - the four-channel front end of the layout flow against the full front
        end with channels 4 to 15 disabled, every T/2 output and ``t2_count``
        compared every cycle, with resets in mid-pass and random controls on
-       the channels the reduced build does not serve
+       the channels the reduced build does not serve, and write-backs at the
+       integrator and step limits of the timing loop required
    * - ``sal_freq_search``
      - the frequency search unit against the class model's FFT and peak:
        random captures, a tone in every bin of both signs, full-scale
        captures, equal-power ties, requests made stale while queued and in
-       service, and sixteen requests at once behind one in service, with
-       each request's time to its seed checked against 1,280 cycles per
-       request and against ``L``
+       service, sixteen requests at once behind one in service, and a
+       rewrite equal to the entry it replaces after 1,024 initializations of
+       one channel, with each write strobe matched to one request of its
+       channel and each request's time to its seed checked against 1,280
+       cycles per request and against ``L``
    * - ``sal_scheduler``
      - eligibility, rate credits, round robin, in-flight exclusion, the
        eligible-to-issue wait and the backlogged turnaround
+   * - ``sal_egress_restart``
+     - egress alone against a model of the sink credit rules: restarts with
+       and without a waiting beat, credits returned and symbols sent in a
+       clear cycle, long and back-to-back clears and a credit in the first
+       cycle after the restart, then a random sink, with every beat,
+       ``credit_restart`` and ``credit_ready`` checked every cycle
    * - ``sal_control``
      - the control unit against a register model written from the interface
        specification, with a stand-in scheduler and engine. Live retires
@@ -160,6 +171,16 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - one channel fed noise, stalled past the block timeout, reset and
        reconfigured mid-stream; every other channel identical to its solo run
        and no admitted channel overflows
+   * - ``top_noise_return``
+     - fourteen channels at 3.8 Msym/s in 16-QAM and AUTO with ``auto_reacq``
+       set and ``tr_ki`` 11 to 16, two of them at the reset ``FRONT``, with
+       sink credits and ``m_axis_tready`` always available. Ten channels are
+       fed complex Gaussian noise of 500 to 4,000 LSB rms for 1.2 M cycles
+       and then clean 16-QAM for 1.5 M cycles, and four are fed the signal
+       throughout. No sample may overflow, be discarded or dropped, every
+       channel is locked at its last symbol, every noise-first channel holds
+       lock from a symbol within 6,500 symbols of its first reacquire after
+       the return, and every symbol matches the model
    * - ``top_tready_stall``
      - ``m_axis_tready`` held low past the block timeout at 96 Msym/s; drops
        per channel equal to ``CNT_DROP`` and no overflow
@@ -347,6 +368,14 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
        (``OVF_FLAGS``, ``CNT_OVERFLOW`` and ``CNT_DROP`` read zero, and
        ``CNT_DISCARD`` counts only the samples sent in a reset cycle). Lock
        is not required
+   * - ``top_seed_wrap``
+     - one clean 8 Msym/s 16-QAM channel in AUTO with ``SEARCH_START`` 0 and
+       its carrier offset exactly on bin 5. The first search writes ``SEED``,
+       then 1,024 ``REACQ`` writes, each applied at a pick before the next,
+       bring the search epoch back to that search's value without a search
+       reaching its seed symbol. The next search must apply its own entry:
+       ``SEED`` after each seed symbol matches the model and shows bin 5,
+       every symbol matches the model and no sample is dropped
    * - ``top_seed_lock``
      - six echo-free 64- and 128-QAM channels in AUTO_GAIN1 at 89.5 to
        114 kHz of both signs, each of which first locks at symbol 1,855, with
