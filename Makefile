@@ -516,6 +516,14 @@ $(BUILD_DIR)/top_search_restart/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DI
   FORCE
 	$(call top_traffic,top_search_restart,search_restart)
 
+# A full turn of the search epoch in reacquires after a first seed, then the
+# next seed, with SEARCH_START at zero
+TESTS += top_seed_wrap
+top_seed_wrap_ARGS := +test=seed_wrap +seed=30 +stim=$(BUILD_DIR)/stim/seed_wrap \
+  +out=$(BUILD_DIR)/top_seed_wrap +max_cycles=1000000
+$(BUILD_DIR)/top_seed_wrap/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/seed_wrap/done FORCE
+	$(call top_traffic,top_seed_wrap,seed_wrap)
+
 # Seed and lock on one symbol. The Python model first confirms on the
 # stimulus that every channel locks on its seed symbol at this start age, and
 # the top level then runs the case against the class model.

@@ -80,15 +80,15 @@ function automatic longint seedlock_wrap(input longint value);
   return value & ((longint'(1) <<< SEEDLOCK_ANGLE_BITS) - 1);
 endfunction
 
-// SEED once the seed symbol has left the block, against the model's state
-// after that symbol
-task automatic seedlock_read_seed(input int unsigned channel);
+// SEED once the seed symbol at index at has left the block, against the
+// model's state after that symbol
+task automatic seedlock_read_seed(input int unsigned channel, input longint unsigned at);
   logic [31:0] data;
   chan_state_t state;
-  state = board.trace[channel][seedlock_age].state;
+  state = board.trace[channel][at].state;
   apb_read(seed_reg(channel), data);
   $display("MEASURE ch%02d SEED 0x%03h after symbol %0d, model seeded %0d bin %0d", channel,
-           data[8:0], seedlock_age, state.seeded, longint'(state.seed_bin));
+           data[8:0], at, state.seeded, longint'(state.seed_bin));
   if (data[31:9] !== '0 || data[8] !== state.seeded || data[7:0] !== 8'(state.seed_bin)) begin
     acq_fail($sformatf(
              "SEED of channel %0d reads 0x%08h after the seed symbol, model seeded %0d bin %0d",
@@ -302,7 +302,7 @@ task automatic test_seed_lock();
       end
       pending = 1'b1;
       if (board.received[c] > seedlock_age) begin
-        seedlock_read_seed(c);
+        seedlock_read_seed(c, seedlock_age);
         seen[c] = 1'b1;
       end
     end

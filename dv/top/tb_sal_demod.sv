@@ -1450,8 +1450,8 @@ module tb_sal_demod;
         sink.credit_gap_percent = 20;
       end
       default: begin
-        if (!acq_profile() && !scenario_profile() && !seed_profile() && !mirror_profile()
-            && !rules_profile() && !sweep_profile()) begin
+        if (!acq_profile() && !scenario_profile() && !seed_profile() && !wrap_profile()
+            && !mirror_profile() && !rules_profile() && !sweep_profile()) begin
           $fatal(1, "FAIL: unknown test '%s'", test_name);
         end
       end
@@ -1701,6 +1701,7 @@ module tb_sal_demod;
 
     reset_block();
     seed_prepare();
+    wrap_prepare();
     mirror_prepare();
     if (rules_is_test()) begin
       enabled = '0;
@@ -1739,6 +1740,9 @@ module tb_sal_demod;
             seed_test(handled);
           end
           if (!handled) begin
+            wrap_test(handled);
+          end
+          if (!handled) begin
             mirror_test(handled);
           end
           if (!handled) begin
@@ -1769,6 +1773,7 @@ module tb_sal_demod;
   `include "sal_scenario_tests.svh"
   `include "sal_search_tests.svh"
   `include "sal_seed_tests.svh"
+  `include "sal_seed_wrap_tests.svh"
   `include "sal_mirror_tests.svh"
   `include "sal_enable_tests.svh"
   `include "sal_reset_sweep_tests.svh"
