@@ -520,7 +520,7 @@ $(BUILD_DIR)/top_search_restart/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DI
 # next seed, with SEARCH_START at zero
 TESTS += top_seed_wrap
 top_seed_wrap_ARGS := +test=seed_wrap +seed=30 +stim=$(BUILD_DIR)/stim/seed_wrap \
-  +out=$(BUILD_DIR)/top_seed_wrap +max_cycles=1000000
+  +out=$(BUILD_DIR)/top_seed_wrap +max_cycles=600000
 $(BUILD_DIR)/top_seed_wrap/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/seed_wrap/done FORCE
 	$(call top_traffic,top_seed_wrap,seed_wrap)
 

@@ -179,7 +179,7 @@ task automatic test_seed_wrap();
     end
   end
   $display(
-      "MEASURE ch%02d %0d reacquires applied at symbols %0d to %0d, cycles %0d to %0d, at most %0d symbols apart",
+      "MEASURE ch%02d %0d reacquires applied at symbols %0d to %0d, cycles %0d to %0d, longest search between them %0d symbols",
       c, WRAP_REACQS, first_applied, applied, first_cycle, reacq_pick_cycle[c], span_max);
 
   // Search after the wrap
