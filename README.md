@@ -368,10 +368,6 @@ frequency search and are released as they stand, with their best figures.
   laid out at four channels with its full pass pipeline, meets it after
   routing (+770.2 ps at WC). The carrier's stages are checked after
   routing only where the layouts below name them.
-- The carrier's check that the seed entry answers the channel's latest
-  request follows each epoch in 32 bits and sees a new entry by its change.
-  A result equal to the entry it replaces, after 1,024 initializations of
-  one channel without a seed written, would fail it falsely.
 - Layouts: six of the ten units are laid out (scheduler, egress, ingress
   and the frequency search at full size, the equalizer at six taps, the
   front end at four channels), and three sub-modules of the carrier, the
