@@ -449,6 +449,12 @@ a queued symbol and a sink credit, one beat per cycle, into a registered
 ``m_axis`` output stage. Block timers, drops and the credit restart follow the
 interface specification.
 
+The sink's ``credit_clear`` goes straight to egress, which clears every sink
+credit count at the edge that ends a cycle in which it is high. Sends, queues
+and block timers carry on meanwhile. ``credit_restart`` is one flop, set by
+reset or by ``credit_clear`` and held while a beat waits on ``m_axis``, and
+``credit_ready`` is its inverse.
+
 10 Memories
 ===========
 

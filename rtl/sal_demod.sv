@@ -22,6 +22,7 @@ module sal_demod
     input  logic            credit_valid,
     output logic            credit_ready,
     input  logic [CH_W-1:0] credit_dest,
+    input  logic            credit_clear,
     output logic            credit_restart,
 
     input  logic        psel,
@@ -287,6 +288,7 @@ module sal_demod
       .credit_valid  (credit_valid),
       .credit_ready  (credit_ready),
       .credit_dest   (credit_dest),
+      .credit_clear  (credit_clear),
       .credit_restart(credit_restart),
       .events        (egress_events)
   );

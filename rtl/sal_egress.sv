@@ -25,6 +25,7 @@ module sal_egress
     input  logic                         credit_valid,
     output logic                         credit_ready,
     input  logic      [        CH_W-1:0] credit_dest,
+    input  logic                         credit_clear,
     output logic                         credit_restart,
     output events_t                      events
 );
@@ -162,6 +163,9 @@ module sal_egress
 
       sink_credit_next[channel] = sink_credit[channel] + sink_credit_t'(credit_return[channel]) -
           sink_credit_t'(pop[channel]);
+      if (credit_clear) begin
+        sink_credit_next[channel] = '0;
+      end
 
       out_credit_next[channel] = (queue_count_next[channel] != QUEUE_FULL) ||
           blocked_next[channel] || fill_high[channel];
@@ -242,11 +246,13 @@ module sal_egress
   // ==========================================================================
   // Credit restart
   // ==========================================================================
+  // A beat waiting on m_axis holds the restart, because its place in the sink
+  // must be counted as used before the sink grants its free places.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_restart <= 1'b1;
     end else begin
-      credit_restart <= 1'b0;
+      credit_restart <= credit_clear || (credit_restart && m_axis_tvalid && !m_axis_tready);
     end
   end
 
@@ -328,8 +334,32 @@ module sal_egress
   tvalid_low_in_reset :
   assert property (@(posedge clk) reset_edges >= 2 |-> !m_axis_tvalid);
 
-  tvalid_low_in_restart :
-  assert property (@(posedge clk) reset_seen && credit_restart |-> !m_axis_tvalid && !credit_ready);
+  // Restart holds no credits and sends nothing
+  credit_ready_low_in_restart :
+  assert property (@(posedge clk) reset_seen && credit_restart |-> !credit_ready);
+
+  credits_zero_in_restart :
+  assert property (@(posedge clk) reset_seen && credit_restart |-> sink_credit == '0);
+
+  no_pop_in_restart :
+  assert property (@(posedge clk) reset_seen && credit_restart |-> pop == '0);
+
+  // Restart sequence
+  restart_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_clear |=> credit_restart);
+
+  restart_held_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   credit_restart && m_axis_tvalid && !m_axis_tready |=> credit_restart);
+
+  restart_falls_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   credit_restart && !credit_clear && !(m_axis_tvalid && !m_axis_tready)
+                   |=> !credit_restart);
+
+  restart_only_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !credit_restart && !credit_clear |=> !credit_restart);
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assertions
     no_push_when_full :
