@@ -34,6 +34,7 @@ wire [3:0] m_axis_tdest;
 logic credit_valid;
 wire credit_ready;
 logic [3:0] credit_dest;
+logic credit_clear;
 wire credit_restart;
 
 logic psel;
@@ -65,6 +66,7 @@ task automatic drive_idle();
   m_axis_tready = 1'b1;
   credit_valid  = 1'b0;
   credit_dest   = '0;
+  credit_clear  = 1'b0;
   psel          = 1'b0;
   penable       = 1'b0;
   pwrite        = 1'b0;
