@@ -221,6 +221,15 @@ sal_freq_search_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common
 sal_freq_search_FLAGS := +incdir+dv/model +incdir+dv/unit/common
 sal_freq_search_ARGS  := +seed=1
 
+# Credit restarts requested by the sink, against a model of the sink credit
+# rules
+TESTS += sal_egress_restart
+sal_egress_restart_TOP   := tb_sal_egress_restart
+sal_egress_restart_FILES := dv/model/sal_model.vlt rtl/sal_pkg.sv rtl/common/common.f \
+  rtl/sal_egress.sv dv/unit/egress/tb_sal_egress_restart.sv
+sal_egress_restart_FLAGS := +incdir+dv/unit/common
+sal_egress_restart_ARGS  := +seed=1
+
 # Top-level tests. Stimulus is generated into the build folder from the case
 # files. The three tests share the binary built for top_smoke, and top_solo
 # runs every channel of mix16 alone and compares its output with mix16's.
