@@ -128,11 +128,12 @@ module sal_egress
       retiring = retire_live && (retire.channel == chan_t'(channel));
       credit_return[channel] = credit_valid && credit_ready && (credit_dest == chan_t'(channel));
 
-      // Block timer
+      // Block timer. A sink may hold tready low until a beat is valid, so a
+      // blocked channel leaves once it holds a credit and nothing waits.
       stalled = (queue_count[channel] != '0) && !pop[channel];
       stall_cycles = {1'b0, block_timer[channel]} + 1'b1;
       enter_block = !blocked[channel] && stalled && (stall_cycles >= {1'b0, cfg.glb.block_timeout});
-      leave_block = blocked[channel] && (sink_credit[channel] != '0) && m_axis_tready;
+      leave_block = blocked[channel] && (sink_credit[channel] != '0) && stage_ready;
 
       // Retire into the queue
       room = (queue_count[channel] != QUEUE_FULL) || pop[channel];
@@ -377,6 +378,11 @@ module sal_egress
     assert property (@(posedge clk) disable iff (!rst_n)
                      credit_return[channel] && !pop[channel]
                      |-> sink_credit[channel] != SINK_CREDIT_MAX);
+
+    blocked_leaves_with_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     blocked[channel] && sink_credit[channel] != '0 && stage_ready
+                     |=> !blocked[channel]);
 
     blocked_queue_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
