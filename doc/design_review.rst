@@ -24,6 +24,9 @@ findings 1 and 19. The top-level tests of the search found findings 36 and
 37. A read of the admission RTL found finding 38. Finding 39 was found in
 the RTL, where the units disagreed on a symbol retiring in its channel's
 reset cycle. Exact mirror pairs on the bit-exact model found finding 40.
+Cases worked at the block's ports against the requirements and the
+specifications found findings 41 to 43, and a review of their fixes, on the
+specification alone, found findings 44 to 49.
 Each row below is a fault
 that the reviewers showed with a failing case, the fix now in the design and
 the test or run that covers it. A finding without a fix is a known issue of
@@ -458,3 +461,97 @@ the README.
        0.3 dB limit, so the rule was left out.
      - ``top_mirror`` (six mirror pairs whose first-window eps sums must
        cancel within the detector's rounding, a known failure)
+   * - 41
+     - Twelve 3.8 Msym/s 16-QAM channels in AUTO with ``tr_kp`` 8 and
+       ``tr_ki`` 11 to 15, eight of them fed Gaussian noise for 3.6 ms and
+       then the signal. The timing integrator, bounded only by 32 bits,
+       walked on the noise to beyond the loop's pull-in range (5.6% of a
+       sample seen), so 27 of 32 such channels never relocked, and at the
+       step clamp of 2^29 the front end wanted 8/7 of the channel's T/2
+       rate against the scheduler's 9/8, so 7 of 32 overflowed their
+       partitions.
+     - high
+     - The integrator is limited to 2^24 (0.39% of the rate), which is the
+       pull-in range, so a reacquire can leave the front end alone. The
+       scheduler's rate margin is 5/32, which serves the front end at its
+       step limit with samples up to the pull-in range fast. A step limit of
+       2^28 was built and run instead of the wider margin: it bound in the
+       first symbols of most channels of the test cases and changed their
+       acquisition, so ``top_acquire``, ``top_false_hiqam`` and
+       ``top_seed_lock`` failed with it.
+     - ``top_noise_return`` (ten noise-first channels, two of them at the
+       reset ``FRONT``, overflowed on channel 2 before the fix),
+       ``sal_frontend``, ``sal_fe_reduced``, ``model_check`` (both limits
+       reached), ``sal_scheduler``, ``make formal``
+   * - 42
+     - A sink reset alone while channel X, its credits withheld, is blocked.
+       ``credit_restart`` never rose, X held no credit and never sent again,
+       and every other channel kept only the credits it held at the reset.
+       Only ``rst_n`` restored agreement.
+     - high
+     - A new input, ``credit_clear``, drops the block's sink credits and
+       restarts the exchange, and ``credit_restart`` stays high until no
+       symbol waits on ``m_axis``, so the sink's grant of its free places
+       counts every symbol it has accepted.
+     - ``top_sink_reset``, ``sal_egress_restart``
+   * - 43
+     - One AUTO channel whose first search writes bin b, then 1,024
+       ``REACQ`` writes with no seed symbol, then the same bin again. The
+       carrier's check saw a table entry as new only when its value changed,
+       so it took the equal rewrite for the stale entry and stopped the
+       simulation at the seed symbol.
+     - low
+     - The search engine gives the carrier a write strobe per channel, and
+       the check follows it. The product logic is unchanged.
+     - ``top_seed_wrap`` (failed on the assertion before the fix),
+       ``sal_freq_search`` (an equal rewrite after 1,024 initializations)
+   * - 44
+     - A blocked channel during a ``credit_clear`` held for 2,000 cycles,
+       with a sink that raises ``m_axis_tready`` only for a valid symbol, as
+       AXI4-Stream allows. The channel left its blocked state only with
+       ``m_axis_tready`` high, which such a sink never gives while nothing is
+       valid, so its symbols were dropped for good.
+     - high
+     - A blocked channel leaves its blocked state once it holds a sink credit
+       and no symbol waits on ``m_axis``.
+     - ``top_sink_reset``, assertion ``blocked_leaves_with_credit`` in every
+       top-level test
+   * - 45
+     - A send and a departure from the blocked state in the first cycle of
+       ``credit_clear`` were not specified, so the ``credit_restart``
+       waveform could not be derived.
+     - medium
+     - The credits held before a clear cycle count within it, so a send can
+       start and a blocked channel can leave. ``credit_clear`` takes effect
+       at the end of the cycle.
+     - ``sal_egress_restart`` (a send in the first clear cycle)
+   * - 46
+     - The outcome of a per-channel reset or a disable of a blocked channel
+       was not specified.
+     - medium
+     - The reset ends the blocked state and clears the block timer, and
+       ``BLOCKED`` clears at the end of the cycle after the reset cycle.
+     - ``top_chan_reset``, ``top_isolation`` (a channel stalled past the
+       block timeout and then reset)
+   * - 47
+     - ``credit_clear`` high in the first cycle after the release of
+       ``rst_n``. The section on resets promised that a credit is accepted in
+       the second cycle, which the credit rules contradict.
+     - low
+     - The reset section excepts that case, and ``credit_ready`` is defined
+       as the inverse of ``credit_restart``.
+     - ``sal_egress_restart``
+   * - 48
+     - ``RATE_CAP`` above 326,404 (103.7 Msym/s) admits loads that the
+       engine cannot serve when the front ends are at their step limit, and
+       the 20-bit field accepts up to 1,048,575.
+     - low
+     - None. The register keeps its range, and the README lists the limit.
+     - none
+   * - 49
+     - The algorithm specification let a read of a stale capture meet a
+       write of the channel's next capture, which the architecture forbids.
+     - low
+     - The algorithm specification follows the architecture: a capture is
+       read only while its request is current.
+     - the RAM wrapper's collision assertion in every top-level test
