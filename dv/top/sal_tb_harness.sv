@@ -32,11 +32,15 @@ module sal_tb_harness #(
   logic            credit_valid;
   logic            credit_ready;
   logic [CH_W-1:0] credit_dest;
+  logic            credit_clear;
   logic            credit_restart;
 
   logic            irq;
 
   sal_apb_if #(.WAIT_LIMIT(APB_WAIT_LIMIT)) apb (.clk(clk));
+
+  // Low unless a bench resets its sink
+  initial credit_clear = 1'b0;
 
   sal_demod dut (
       .clk           (clk),
@@ -53,6 +57,7 @@ module sal_tb_harness #(
       .credit_valid  (credit_valid),
       .credit_ready  (credit_ready),
       .credit_dest   (credit_dest),
+      .credit_clear  (credit_clear),
       .credit_restart(credit_restart),
       .psel          (apb.psel),
       .penable       (apb.penable),

@@ -425,7 +425,14 @@ package sal_tb_pkg;
   // free, granted to the block as a credit, or holding a symbol. Symbols are
   // consumed at random times, and a consumer can stall for a while to throttle
   // the credits. A channel's credits can be withheld, and its consumer slowed
-  // to a rate per mille.
+  // to a rate per mille or paused.
+  //
+  // The sink can also reset itself while the block runs. Its places empty,
+  // the credits it had not returned are forgotten, and it drives credit_clear
+  // for a number of cycles with m_axis_tready low. It then accepts the beat
+  // that was valid in the first cycle of the block's credit restart, and only
+  // that beat, and grants its free places from the cycle in which the restart
+  // is due to fall.
   class sal_sink;
 
     sal_random rng;
@@ -444,17 +451,38 @@ package sal_tb_pkg;
     bit withhold[NUM_CHANNELS];
     bit stall_enable[NUM_CHANNELS];
     int unsigned consume_permille[NUM_CHANNELS];
+    bit paused[NUM_CHANNELS];
     bit in_restart;
     int unsigned pointer;
 
     bit offering;
     chan_t offer_channel;
 
+    // Own reset
+    int unsigned clear_left;
+    bit clear_now;
+    bit clear_ahead;
+    bit clear_first_ahead;
+    bit offer_in_clear;
+    bit restart_opening;
+    bit restart_seen;
+    bit rejoining;
+    bit bursting;
+    bit grant_ahead;
+    bit first_grant;
+    bit beat_allowed;
+    chan_t beat_allowed_channel;
+    bit valid_before;
+
     longint unsigned beats;
     longint unsigned credits;
     longint unsigned stalls;
     longint unsigned no_credit_run[NUM_CHANNELS];
     longint unsigned no_credit_max;
+    longint unsigned resets;
+    longint unsigned restart_beats;
+    longint unsigned restart_beats_launched;
+    longint unsigned cleared_credits;
 
     function new(input sal_random new_rng);
       rng = new_rng;
@@ -467,10 +495,28 @@ package sal_tb_pkg;
       pointer = 0;
       offering = 1'b0;
       in_restart = 1'b1;
+      clear_left = 0;
+      clear_now = 1'b0;
+      clear_ahead = 1'b0;
+      clear_first_ahead = 1'b0;
+      offer_in_clear = 1'b0;
+      restart_opening = 1'b0;
+      restart_seen = 1'b0;
+      rejoining = 1'b0;
+      bursting = 1'b0;
+      grant_ahead = 1'b0;
+      first_grant = 1'b0;
+      beat_allowed = 1'b0;
+      beat_allowed_channel = '0;
+      valid_before = 1'b0;
       beats = 0;
       credits = 0;
       stalls = 0;
       no_credit_max = 0;
+      resets = 0;
+      restart_beats = 0;
+      restart_beats_launched = 0;
+      cleared_credits = 0;
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         places[c] = SINK_PLACES;
         free_places[c] = SINK_PLACES;
@@ -481,6 +527,7 @@ package sal_tb_pkg;
         withhold[c] = 1'b0;
         stall_enable[c] = 1'b1;
         consume_permille[c] = 0;
+        paused[c] = 1'b0;
       end
     endfunction
 
@@ -500,9 +547,14 @@ package sal_tb_pkg;
     // Returns 0 when the block sent without a credit
     function bit take_beat(input chan_t channel);
       if (granted[channel] == 0) begin
-        return 1'b0;
+        if (!beat_allowed || channel != beat_allowed_channel) begin
+          return 1'b0;
+        end
+        beat_allowed = 1'b0;
+        restart_beats++;
+      end else begin
+        granted[channel]--;
       end
-      granted[channel]--;
       occupied[channel]++;
       beats++;
       return 1'b1;
@@ -513,6 +565,78 @@ package sal_tb_pkg;
       granted[channel]++;
       offering = 1'b0;
       credits++;
+      if (clear_now) begin
+        cleared_credits++;
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Own reset
+    // ------------------------------------------------------------------------
+    // Drives credit_clear for the given number of cycles, starting two cycles
+    // after the call. With keep_offer set, a credit is still presented in the
+    // first of them, so the block sees a credit returned with the clear.
+    function void reset_self(input int unsigned cycles, input bit keep_offer);
+      clear_left = cycles;
+      offer_in_clear = keep_offer;
+    endfunction
+
+    // Called first in every cycle with its credit_clear and m_axis_tvalid. The
+    // beat valid in the first cycle of the block's restart, the one after the
+    // first clear cycle, is the only one the sink may take without a credit.
+    function void start_cycle(input bit clear, input bit valid, input chan_t channel);
+      clear_now = clear;
+      if (restart_opening) begin
+        restart_opening = 1'b0;
+        beat_allowed = valid;
+        beat_allowed_channel = channel;
+        if (valid && !valid_before) begin
+          restart_beats_launched++;
+        end
+      end
+      if (clear && clear_first_ahead) begin
+        restart_opening = 1'b1;
+        restart_seen = 1'b0;
+        resets++;
+      end
+      valid_before = valid;
+    endfunction
+
+    // Called after the cycle's beats, credits and restart(), with the block's
+    // credit_restart and whether a beat waits on m_axis. Decides credit_clear
+    // for the next cycle. The block's restart falls in the cycle after the
+    // first one with neither a clear nor a waiting beat, so the first grant is
+    // presented in that cycle.
+    function void end_cycle(input bit credit_restart, input bit waiting);
+      if (clear_now) begin
+        for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+          granted[c] = 0;
+          occupied[c] = 0;
+          free_places[c] = places[c];
+          stall[c] = 0;
+        end
+        offering = 1'b0;
+        bursting = 1'b0;
+        grant_ahead = 1'b0;
+      end else if (rejoining) begin
+        restart_seen |= credit_restart;
+        if (restart_seen && !waiting) begin
+          rejoining = 1'b0;
+          beat_allowed = 1'b0;
+          in_restart = 1'b0;
+          bursting = 1'b1;
+          grant_ahead = 1'b1;
+        end
+      end
+
+      clear_ahead = clear_left > 0;
+      if (clear_ahead) begin
+        clear_left--;
+      end
+      clear_first_ahead = clear_ahead && !clear_now;
+      if (clear_now && !clear_ahead) begin
+        rejoining = 1'b1;
+      end
     endfunction
 
     function bit stall_starts();
@@ -532,6 +656,9 @@ package sal_tb_pkg;
         if (no_credit_run[c] > no_credit_max) begin
           no_credit_max = no_credit_run[c];
         end
+        if (paused[c]) begin
+          continue;
+        end
         if (stall[c] > 0) begin
           stall[c]--;
         end else if (stall_enable[c] && stall_permille > 0 && stall_starts()) begin
@@ -548,10 +675,19 @@ package sal_tb_pkg;
       return rng.chance(ready_percent);
     endfunction
 
-    // A presented credit is held until it transfers
+    // A presented credit is held until it transfers, or until the sink
+    // resets. Free places are granted without gaps after a reset of the sink.
     function bit credit(output chan_t channel);
       int unsigned c;
-      if (!offering && !in_restart && !rng.chance(credit_gap_percent)) begin
+      bit eager;
+      first_grant = 1'b0;
+      if (rejoining || (clear_ahead && !(clear_first_ahead && offer_in_clear))) begin
+        offering = 1'b0;
+        channel  = offer_channel;
+        return 1'b0;
+      end
+      eager = bursting || grant_ahead || clear_ahead;
+      if (!offering && !in_restart && (eager || !rng.chance(credit_gap_percent))) begin
         for (int unsigned offset = 0; offset < NUM_CHANNELS; offset++) begin
           c = (pointer + offset) % NUM_CHANNELS;
           if (free_places[c] > 0 && !withhold[c]) begin
@@ -561,6 +697,14 @@ package sal_tb_pkg;
             break;
           end
         end
+        if (!offering) begin
+          bursting = 1'b0;
+        end
+      end
+      first_grant = grant_ahead && offering;
+      grant_ahead = 1'b0;
+      if (clear_ahead) begin
+        offer_in_clear = 1'b0;
       end
       channel = offer_channel;
       return offering;

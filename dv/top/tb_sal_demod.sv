@@ -42,7 +42,7 @@ module tb_sal_demod;
   sal_source                  source;
   sal_sink                    sink;
   sal_scoreboard              board;
-  sal_stim_channel            stim        [NUM_CHANNELS];
+  sal_stim_channel            stim               [NUM_CHANNELS];
   logic            [    15:0] enabled;
 
   // m_axis stability
@@ -50,6 +50,12 @@ module tb_sal_demod;
   logic            [    31:0] held_data;
   logic                       held_user;
   logic            [CH_W-1:0] held_dest;
+
+  // Credit restart
+  bit                         restart_check;
+  bit                         restart_due;
+  longint unsigned            restart_falls;
+  longint unsigned            restart_fall_cycle;
 
   function automatic void fail(input string message);
     $fatal(1, "FAIL: test %s seed %0d cycle %0d: %s", test_name, seed, cycle, message);
@@ -447,6 +453,8 @@ module tb_sal_demod;
     end
 
     // Symbols
+    sink.start_cycle(harness.credit_clear === 1'b1, harness.m_axis_tvalid === 1'b1,
+                     harness.m_axis_tdest);
     if (beat_held && (harness.m_axis_tvalid !== 1'b1 || harness.m_axis_tdata !== held_data
                       || harness.m_axis_tuser !== held_user
                       || harness.m_axis_tdest !== held_dest)) begin
@@ -470,10 +478,25 @@ module tb_sal_demod;
     end
 
     // Credits
+    if (harness.credit_restart === 1'b1 && harness.credit_ready !== 1'b0) begin
+      fail("credit_ready high while credit_restart is high");
+    end
+    if (restart_check && harness.credit_restart !== restart_due) begin
+      fail($sformatf("credit_restart is %b, expected %b", harness.credit_restart, restart_due));
+    end
+    restart_due = harness.credit_clear === 1'b1 || (harness.credit_restart === 1'b1 && beat_held);
+    if (sink.first_grant) begin
+      if (harness.credit_valid !== 1'b1 || harness.credit_ready !== 1'b1) begin
+        fail("credit presented in the first cycle after credit_restart fell was not accepted");
+      end
+      restart_falls++;
+      restart_fall_cycle = cycle;
+    end
     if (harness.credit_valid && harness.credit_ready) begin
       sink.take_credit(harness.credit_dest);
     end
     sink.restart(harness.credit_restart);
+    sink.end_cycle(harness.credit_restart === 1'b1, beat_held);
     sink.consume();
 
     measure();
@@ -488,7 +511,12 @@ module tb_sal_demod;
     harness.s_axis_tvalid <= valid;
     harness.s_axis_tdest  <= channel;
     harness.s_axis_tdata  <= data;
-    harness.m_axis_tready <= tready_low ? 1'b0 : sink.tready();
+    harness.credit_clear  <= sink.clear_ahead;
+    if (sink.clear_ahead || tready_low) begin
+      harness.m_axis_tready <= 1'b0;
+    end else begin
+      harness.m_axis_tready <= sink.rejoining ? 1'b1 : sink.tready();
+    end
     valid = sink.credit(channel);
     harness.credit_valid <= valid;
     harness.credit_dest  <= channel;
@@ -1497,6 +1525,7 @@ module tb_sal_demod;
     harness.m_axis_tready = 1'b0;
     harness.credit_valid  = 1'b0;
     harness.credit_dest   = '0;
+    harness.credit_clear  = 1'b0;
     harness.apb.idle();
 
     // A falling edge applies the asynchronous reset whatever the initial state
@@ -1608,6 +1637,10 @@ module tb_sal_demod;
     data_wait_max = 0;
     ready_wait_max = 0;
     beat_held = 1'b0;
+    restart_check = 1'b0;
+    restart_due = 1'b0;
+    restart_falls = 0;
+    restart_fall_cycle = 0;
     control_model = 1'b0;
     tready_low = 1'b0;
     last_beat_cycle = 0;
