@@ -390,6 +390,14 @@ top_slow_sink_SOLO := $(filter-out 00,$(SOLO_CHANNELS))
 $(BUILD_DIR)/top_slow_sink/status: $(BUILD_DIR)/top_solo/status FORCE
 	$(call top_traffic,top_slow_sink,slow_sink)
 
+# Resets of the sink alone on credit_clear in traffic, one of them with a beat
+# waiting, while channel 5 is blocked for want of sink credits
+TESTS += top_sink_reset
+top_sink_reset_ARGS := +test=sink_reset +seed=30 +stim=$(BUILD_DIR)/stim/sink_reset \
+  +out=$(BUILD_DIR)/top_sink_reset
+$(BUILD_DIR)/top_sink_reset/status: $(BUILD_DIR)/top_smoke/status $(BUILD_DIR)/stim/sink_reset/done FORCE
+	$(call top_traffic,top_sink_reset,sink_reset)
+
 TESTS += top_commit_sweep
 top_commit_sweep_ARGS := +test=commit_sweep +seed=8 +stim=$(BUILD_DIR)/stim/mix16 \
   +out=$(BUILD_DIR)/top_commit_sweep

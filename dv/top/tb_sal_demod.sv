@@ -1479,7 +1479,7 @@ module tb_sal_demod;
       end
       default: begin
         if (!acq_profile() && !scenario_profile() && !seed_profile() && !mirror_profile()
-            && !rules_profile() && !sweep_profile()) begin
+            && !rules_profile() && !sweep_profile() && !sink_reset_profile()) begin
           $fatal(1, "FAIL: unknown test '%s'", test_name);
         end
       end
@@ -1784,6 +1784,9 @@ module tb_sal_demod;
             sweep_test(handled);
           end
           if (!handled) begin
+            sink_reset_test(handled);
+          end
+          if (!handled) begin
             fail("no sequence for this test");
           end
         end
@@ -1805,6 +1808,7 @@ module tb_sal_demod;
   `include "sal_mirror_tests.svh"
   `include "sal_enable_tests.svh"
   `include "sal_reset_sweep_tests.svh"
+  `include "sal_sink_reset_tests.svh"
 
 `ifdef SAL_COVER
   `include "sal_cover.svh"
