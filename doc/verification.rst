@@ -187,6 +187,19 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
    * - ``top_slow_sink``
      - a sink returning credits at about half the channel's rate; no overflow
        and drops counted, other channels identical to their solo runs
+   * - ``top_sink_reset``
+     - resets of the sink alone on ``credit_clear``, with ``rst_n`` high, while
+       a 4 Msym/s channel is blocked for want of credits among four channels
+       at 0.6 to 2 Msym/s, with eight sink places per channel and
+       ``BLOCK_TIMEOUT`` at its reset value. The clears last 4, 9 and 1
+       cycles, the first with a beat waiting and ``m_axis_tready`` low and the
+       second with a credit returned in its first cycle. ``credit_restart``
+       must follow the clear and the waiting beat in every cycle with
+       ``credit_ready`` low, and a credit in the first cycle after it falls
+       must be accepted. With the sink's consumers paused, every channel must
+       then fill exactly its free places, the blocked channel must send again
+       within two symbol periods and 80 cycles and leave ``BLOCKED``, and the
+       other channels match the model with no symbol lost
    * - ``top_commit_sweep``
      - commits swept across cycle offsets around the channel's picks, and
        shadow writes after an accepted commit; every symbol matches the model
@@ -430,8 +443,10 @@ section 5, is reached by the tests below.
      - ``sal_frontend``
    * - channel without sink credit
      - ``top_mix16``, ``top_chan_reset``
-   * - channel unable to send for ``BLOCK_TIMEOUT`` cycles
-     - ``top_tready_stall``, ``top_isolation``, ``regs_irq``
+   * - queue holding a symbol without a send for ``BLOCK_TIMEOUT``
+       consecutive cycles
+     - ``top_tready_stall``, ``top_isolation``, ``regs_irq``,
+       ``top_sink_reset``, ``sal_egress_restart``
    * - retiring symbol finds its queue full
      - ``top_slow_sink``
    * - enable or commit over admission
@@ -452,6 +467,8 @@ section 5, is reached by the tests below.
    * - per-channel reset
      - ``top_chan_reset``, ``top_isolation``, ``top_random_*``,
        ``top_reset_sweep``
+   * - reset of the sink alone (``credit_clear``)
+     - ``top_sink_reset``, ``sal_egress_restart``
 
 3 Proofs, Coverage and Mutants
 ==============================
