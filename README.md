@@ -34,9 +34,10 @@ processes a symbol every three cycles.
   circular partitions in one 2048 x 32 sample RAM written in whole words, with
   drop and flag on a full partition.
 - Per-channel power AGC with a fast start, cubic Farrow interpolator, Gardner
-  detector, second-order timing loop and 32-bit NCO in a time-shared front end
-  that starts one pass per cycle.
-- Rate-credit round-robin scheduler with a one-eighth catch-up margin, a burst
+  detector, second-order timing loop whose integrator is held within its
+  pull-in range of 0.39%, and 32-bit NCO in a time-shared front end that starts
+  one pass per cycle.
+- Rate-credit round-robin scheduler with a 5/32 catch-up margin, a burst
   cap and admission of 0.5 to 8 Msym/s per channel under an aggregate cap.
   The scheduler and the front end serve backlogged channels first, with no
   channel overtaken twice, so a fast channel keeps up when slower ones
@@ -63,7 +64,8 @@ processes a symbol every three cycles.
   channels. A per-channel search epoch keeps a stale request or result from
   being applied.
 - AXI4-Stream symbol output with hard level indices, 12-bit soft I/Q and lock,
-  per-channel sink credits, block timeout and drop counting.
+  per-channel sink credits, a credit restart that the sink requests on
+  `credit_clear` after a reset of its own, block timeout and drop counting.
 - APB4 registers with shadowed configuration applied at a symbol boundary, and
   one level interrupt. The C register header is `include/sal_demod_regs.h`.
 
@@ -128,15 +130,18 @@ design with the frequency search unless the row says otherwise.
 | The same on the register-file macro models | every symbol | 36,096 of 36,096 | `make test` (`top_mix16_asap7`) |
 | Channels identical to their solo runs | all sixteen | sixteen of sixteen | `make test` (`top_solo`) |
 | Other channels unchanged by one channel's noise, stall, reset and reconfiguration | bit-identical | fifteen of fifteen | `make test` (`top_isolation`) |
+| Ten channels fed Gaussian noise for 1.2 M cycles and then clean 16-QAM, `tr_ki` 11 to 16 (two at the reset `FRONT`), beside four clean channels | no overflow, every noise-first channel locked within 6,500 symbols of its reacquire | no overflow, discard or drop; ten of ten relocked 127 to 255 symbols after their first reacquire, with timing integrators of up to 1.51 × 10^7 at the return; every symbol equal to the model | `make test` (`top_noise_return`) |
+| Resets of the sink alone on `credit_clear` (4, 9 and 1 cycles) while a 4 Msym/s channel is blocked for want of credits | credits equal to the sink's free places, the blocked channel sends again, no other symbol lost | every channel filled exactly its free places after each restart; the blocked channel sent again 14 to 35 cycles after `credit_restart` fell; the other four channels equal to the model | `make test` (`top_sink_reset`) |
+| Egress restart alone: clears with and without a waiting beat, in the first cycle after `rst_n`, longer than the block timeout with a sink that waits for a valid beat, and random | every beat, `credit_restart` and `credit_ready` as specified, every cycle | passes | `make test` (`sal_egress_restart`) |
 | Constrained-random scenarios, every symbol checked | six seeds | six of six | `make test` (`top_random_1` to `_6`) |
 | Per-channel turnaround, backlogged 8 Msym/s channel | at most 36 cycles | 33 cycles | `make test` (`sal_scheduler`, `top_smoke`) |
-| 8 Msym/s channel among fifteen 5.86 Msym/s channels whose samples arrive in step, in channel order (95.9 Msym/s) | no overflow, every symbol | no overflow, 23,999 symbols equal to the model; scheduler model 36.81 cycles a symbol for the fast channel (41.7 needed), front end one pass every 16.00 cycles (20.83 needed) | `make test` (`top_in_phase16`, `sal_scheduler`, `sal_frontend`) |
+| 8 Msym/s channel among fifteen 5.86 Msym/s channels whose samples arrive in step, in channel order (95.9 Msym/s) | no overflow, every symbol | no overflow, 23,999 symbols equal to the model; scheduler model 35.71 cycles a symbol for the fast channel (41.7 needed), front end one pass every 16.00 cycles (20.83 needed) | `make test` (`top_in_phase16`, `sal_scheduler`, `sal_frontend`) |
 | Random rate mixes within the admission rules through ingress, front end and scheduler, in step and at random arrival phases | no overflow, no backlog | 20 of 20 runs (ten mixes, two phases) | `make test` (`sal_throughput`) |
 | The same on 100 mixes from another seed at four phases each | no overflow, no backlog | 400 of 400 runs, 53.9 million cycles; fullest partition 3 of 128 samples, lowest ratio of served to arriving symbols 0.9947 | `make throughput` |
 | Symbols retiring in their channel's reset cycle, by `CHAN_RESET` and by a disable | no counter, status or interrupt change | five such retires and six stale ones dropped, 195 live retires counted, 477 register checks against the interface specification | `make test` (`sal_control`) |
 | Per-channel reset of a backlogged 8 Msym/s channel at every cycle offset within a slot | registers read their reset values, other channels equal to the model | 68 resets at 35 distinct offsets after a pick, every check met | `make test` (`top_reset_sweep`) |
 | Refused and admitted enables, single channels and one write of five | error bits only on the channels that fail a check, refused channels silent | every case as specified, admitted channels equal to the model | `make test` (`top_enable_rules`) |
-| Eligible-to-slot-start wait, sixteen channels eligible at once | at most 64 cycles | 51 cycles (`sal_scheduler`); 44 cycles in `top_mix16` | `make test` (`sal_scheduler`, `top_mix16`) |
+| Eligible-to-slot-start wait, sixteen channels eligible at once | at most 64 cycles | 51 cycles (`sal_scheduler`); 45 cycles in `top_mix16` | `make test` (`sal_scheduler`, `top_mix16`) |
 | Six-tap equalizer of the layout flow against the full engine with the other taps held at zero | every response and write-back | 40,000 responses and 120,000 write-backs | `make test` (`sal_eq_reduced`) |
 | Front-end revisit, sixteen busy channels | 16 cycles | 16.00 mean, 16.06 worst | `make test` (`sal_frontend`) |
 | Front-end pass latency | at most 14 cycles | 14 cycles | `make test` (`sal_frontend`, assertion) |
@@ -150,6 +155,7 @@ design with the frequency search unless the row says otherwise.
 | Sixteen captures ending in sixteen consecutive slots, one channel 8 Msym/s and backlogged, channel 0 reacquired while its request is in service | every seed at `S + L`, channels 1 to 15 identical to their solo runs | passes: 33,599 symbols equal to the model, `SEED` equal to the model, fifteen of fifteen identical | `make test` (`top_search_backlog`) |
 | `AUTO_GAIN1` channel that locks on its seed symbol (`SEARCH_START` 128, six channels, both signs) | the seed alone replaces the integrator | six of six reach the case; every symbol and `SEED` equal to the model | `make test` (`top_seed_lock`) |
 | FFT peak and seed against the class model: random captures, a tone in every bin of both signs, full scale, ties, stale requests | every request | 649 requests, every bin and epoch equal | `make test` (`sal_freq_search`) |
+| Search after 1,024 reacquires without a seed (epoch wrapped), same bin found again | the seed applied with its new entry, assertions on | passes: `SEED` bin 5 equal to the model after both seed symbols, 9,000 symbols equal to the model | `make test` (`top_seed_wrap`) |
 | SNR at SER 1e-3, 32-QAM after lock, RTL against the floating-point model | within 0.3 dB | 16.32 dB against 16.16 dB, 0.16 dB apart | `make ser` |
 | False lock declared after the input turns to noise or 16-QAM | within 2,000 symbols | passes; 447 and 640 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
 | Locked channel given a 72-degree taps state, AUTO and AUTO_GAIN1 | declared or back on the grid within 2,000 symbols | passes; back on the grid after 576 and 320 symbols on the design before the frequency search, not read again | `make test` (`top_false_lock`) |
@@ -176,6 +182,28 @@ design with the frequency search unless the row says otherwise.
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +770.2 / +39.9, BC +1,522.0 / +16.2, 37,483 cells, 37,453 nets, 48.3% of a 105 um square; of the carrier, `sal_phasor`: WC +1,557.0 / +12.9, BC +2,177.4 / +26.9, 5,916 cells, and `sal_search_capture`: WC +976.8 / +27.3, BC +1,757.0 / +23.8, 14,774 cells, and `sal_lock_detector` (inputs launched 100 ps late, second attempt): WC +622.5 / +22.0, BC +1,570.4 / +23.4, 12,282 cells, all three at full size; all nine with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend`, `make pnr SAL_UNIT=sal_phasor`, `make pnr SAL_UNIT=sal_search_capture`, `make pnr SAL_UNIT=sal_lock_detector` |
 
 ## Release Notes
+
+Version 1.0.2 fixes three faults found at the block's ports (design review
+findings 41 to 43) and those that a review of the fixes found (44 to 49). On
+noise the timing integrator walked beyond the loop's pull-in range, so a
+returning signal was never reacquired, and at the step limit the front end
+outran the scheduler's margin and overflowed its partition. The integrator is
+now held within the pull-in range of 0.39%, and the scheduler's rate margin
+is 5/32, which serves the front end at its step limit. The integrator limit
+is reached on noise and with the fastest integrator settings, but on none of
+the inputs of `make acquire`, `make edge`, `make ser` and `make qam`, whose
+timing integrators stay below 1.3 × 10^7 against the limit of 1.68 × 10^7 on
+the Python model of the front end, so their symbols are those of 1.0.1. A
+reset of the sink alone left the credits
+wrong until `rst_n`. The new input `credit_clear` restarts the credit
+exchange, and a blocked channel now leaves its blocked state once it holds a
+credit and no symbol waits, so a sink that waits for a valid beat gets it
+back. The carrier's check of the seed table follows the search engine's
+writes, so an equal entry written after the search epoch wraps no longer
+stops a simulation. New tests: `top_noise_return`, `top_sink_reset`,
+`top_seed_wrap` and `sal_egress_restart`. The interface specification also
+states ten behaviours that it had left open and corrects one about a
+disable and a pending commit.
 
 Version 1.0.1 fixes two faults found after 1.0. A symbol retiring in its
 channel's reset cycle changed that channel's status, interrupt and counter
