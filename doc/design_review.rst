@@ -514,8 +514,10 @@ the README.
      - high
      - A blocked channel leaves its blocked state once it holds a sink credit
        and no symbol waits on ``m_axis``.
-     - ``top_sink_reset``, assertion ``blocked_leaves_with_credit`` in every
-       top-level test
+     - ``sal_egress_restart`` (channels blocked before and during a
+       2,000-cycle clear, released to a sink that waits for a valid beat,
+       which fails with the old rule), assertion ``blocked_leaves_with_credit``
+       in every top-level test
    * - 45
      - A send and a departure from the blocked state in the first cycle of
        ``credit_clear`` were not specified, so the ``credit_restart``
@@ -531,8 +533,8 @@ the README.
      - medium
      - The reset ends the blocked state and clears the block timer, and
        ``BLOCKED`` clears at the end of the cycle after the reset cycle.
-     - ``top_chan_reset``, ``top_isolation`` (a channel stalled past the
-       block timeout and then reset)
+     - ``sal_egress_restart`` (blocked channels reset beside other blocked
+       channels, a running timer and a waiting beat)
    * - 47
      - ``credit_clear`` high in the first cycle after the release of
        ``rst_n``. The section on resets promised that a credit is accepted in
@@ -540,7 +542,8 @@ the README.
      - low
      - The reset section excepts that case, and ``credit_ready`` is defined
        as the inverse of ``credit_restart``.
-     - ``sal_egress_restart``
+     - ``sal_egress_restart`` (a credit in the second cycle after a reset,
+       with and without ``credit_clear`` in the first)
    * - 48
      - ``RATE_CAP`` above 326,404 (103.7 Msym/s) admits loads that the
        engine cannot serve when the front ends are at their step limit, and

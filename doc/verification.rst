@@ -106,11 +106,17 @@ The tests below are run by ``make test``. Each ends with ``PASS`` or fails.
      - eligibility, rate credits, round robin, in-flight exclusion, the
        eligible-to-issue wait and the backlogged turnaround
    * - ``sal_egress_restart``
-     - egress alone against a model of the sink credit rules: restarts with
-       and without a waiting beat, credits returned and symbols sent in a
-       clear cycle, long and back-to-back clears and a credit in the first
-       cycle after the restart, then a random sink, with every beat,
-       ``credit_restart`` and ``credit_ready`` checked every cycle
+     - egress alone against a model of the sink credit rules and the block
+       timer: restarts with and without a waiting beat, credits returned and
+       symbols sent in a clear cycle, long and back-to-back clears and a
+       credit in the first cycle after the restart, then a random sink, then
+       a credit in the second cycle after a reset with and without
+       ``credit_clear`` in the first, then channels blocked before and during
+       a 2,000-cycle clear that leave on their first credit to a sink that
+       waits for ``m_axis_tvalid`` but not while a beat waits, and blocked
+       channels reset beside blocked channels, a running timer and a waiting
+       beat. Every beat, ``credit_restart``, ``credit_ready``, ``out_credit``
+       and the blocked state are checked every cycle
    * - ``sal_control``
      - the control unit against a register model written from the interface
        specification, with a stand-in scheduler and engine. Live retires
