@@ -370,6 +370,21 @@ frequency search and are released as they stand, with their best figures.
   no assertion of it, so the top-level tests do not check it. The `make
   formal` proof at four channels builds its record from the scheduler's
   ports.
+- `RATE_CAP` accepts values up to 1,048,575, but the engine serves every
+  admitted mix with the front ends at their step limit only up to 326,404
+  (103.7 Msym/s), and 96 Msym/s at the reset value. A larger cap admits
+  loads that the engine cannot serve (design review finding 48).
+- `top_noise_return` returns the signal before the plateau rule's earliest
+  declaration, so its noise-first channels are declared only after the
+  return and the test reaches no declaration on noise. `top_seed_wrap`
+  locks its channel before both seed symbols, so it checks a current entry
+  applied after the epoch wraps but not a seed that replaces the integrator
+  of an unlocked channel.
+- Only `sal_egress_restart` checks that a per-channel reset ends the blocked
+  state and that a blocked channel stays blocked while a symbol waits; no
+  assertion in the egress states either. A symbol that retires in the cycle
+  in which its channel blocks is dropped, which that test's model follows
+  but its stimulus does not reach.
 - `top_search_restart` prints how many stale requests the engine skipped
   and gave up but does not check the counts. Only the cover points
   `cover_stale_request_dropped` and `cover_stale_service_given_up` of
