@@ -86,14 +86,13 @@ make -j6 lint coverage test elab formal mutants
 
 This is the command that continuous integration runs through `.ci/run`,
 which installs ccache, NumPy and SciPy where they are missing. A clean clone
-of version 1.0.1 with an empty HOME ran it in 47 minutes (2,844 s) on this
-machine, with `make synth`, three unit layouts and the `make acquire`,
-`make edge` and `make ser` runs on the same cores for most of that time;
-53 tests passed with six known failures, and coverage, formal and the
-mutants passed. Later commits changed only the documents and the layout
-settings. The target of half an hour on an idle machine was last measured
-on version 1.0, at 26 minutes (1,584 s), and has not been measured on an
-idle machine with the five tests added in 1.0.1. The test program's initial
+of version 1.0.2 with an empty HOME ran it in 40 minutes (2,384 s) on this
+machine, with `make synth`, a unit layout, the netlist runs and `make
+acquire`, `make edge` and `make throughput` on the same cores for most of
+that time; 57 tests passed with six known failures, and coverage, formal and
+the mutants passed. The target of half an hour on an idle machine was last
+measured on version 1.0, at 26 minutes (1,584 s), and has not been measured
+on an idle machine since. The test program's initial
 processes, one coroutine of about 175,000 lines for the top-level testbench, are
 compiled without optimization (`dv/top/sal_test_program.mk`), which took that
 file's compile from over twenty minutes to under two, so the test program is
@@ -173,10 +172,10 @@ design with the frequency search unless the row says otherwise.
 | Other constellations at the reset configuration, eight runs each: 16- and 64-QAM on the documents' echoes at 15 and 20 dB, 128- and 256-QAM on echoes of 0.1 and 0.05 at 23 and 26 dB, -130 to +130 kHz | every run within 6,500 (16-, 64-QAM) and 13,000 symbols (128-, 256-QAM), no restart | 16-QAM eight of eight (639 to 1,791 symbols); 64-QAM none of eight; 128-QAM one of eight (6,143 symbols); 256-QAM none of eight; no declaration within the budget, fifteen plateau declarations after it (14,079 to 15,103 symbols) on unlocked runs; every symbol equal to the model | `make qam` (`qam_set`, `qam_set_hi`) |
 | 64-, 128- and 256-QAM on weakened echoes, reset settings | each acquires | 64-QAM at +20 and -20 kHz with echoes at 0.1 locks at 1,343 and 3,647 symbols, at +100 kHz without echo at 1,215; 128-QAM at +-20 kHz without echo and 256-QAM at 0 kHz without echo do not lock (the floating-point model locks the 128-QAM runs at 4,415 and 1,535); no declaration; every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_mild`) |
 | 128- and 256-QAM with the floating-point model's channel settings (`acq_ki`, `acq_kp`, `agc_shift`) | each acquires | five of eight; 128-QAM at 0 and +20 kHz, with and without echoes, at 831 to 2,623 symbols, the two -20 kHz runs do not lock; 256-QAM one of two (1,791); every symbol equal to the model; run by hand, because `make qam` stops at the first failing set | `make qam` (`acq_qam_set`) |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (603 of 607), 98.5% of branches (670 of 680), sixteen of sixteen points, the stale request given up in service by `top_search_restart` alone | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every point | 99.3% of lines (604 of 608), 98.5% of branches (674 of 684), sixteen of sixteen points, the stale request given up in service by `top_search_restart` alone | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 38 of 38 run, two waived as equivalent; one more row is kept as a comment because it does not build | `make mutants` |
-| Worst setup slack, slow corner, data pins, before placement | no negative slack | +889.0 ps, no failing endpoint (APB address to read data); scheduler +1,393.2 ps, front end +1,048.4 ps, carrier +982.7 ps | `make synth` |
-| Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 545,673 cells, 81,661.2 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
+| Worst setup slack, slow corner, data pins, before placement | no negative slack | +876.0 ps, no failing endpoint (APB address to read data); scheduler +1,201.0 ps, front end +1,041.0 ps, carrier +1,055.1 ps, egress +1,349.8 ps | `make synth` |
+| Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 547,952 cells, 81,907.2 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of 1.0.1 and on those of 1.0 and before the backlog priority | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of 1.0.1 and on those of 1.0 and before the backlog priority | `make netlist-test` |
 | Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +770.2 / +39.9, BC +1,522.0 / +16.2, 37,483 cells, 37,453 nets, 48.3% of a 105 um square; of the carrier, `sal_phasor`: WC +1,557.0 / +12.9, BC +2,177.4 / +26.9, 5,916 cells, and `sal_search_capture`: WC +976.8 / +27.3, BC +1,757.0 / +23.8, 14,774 cells, and `sal_lock_detector` (inputs launched 100 ps late, second attempt): WC +622.5 / +22.0, BC +1,570.4 / +23.4, 12,282 cells, all three at full size; all nine with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend`, `make pnr SAL_UNIT=sal_phasor`, `make pnr SAL_UNIT=sal_search_capture`, `make pnr SAL_UNIT=sal_lock_detector` |
@@ -193,8 +192,9 @@ is 5/32, which serves the front end at its step limit. The integrator limit
 is reached on noise and with the fastest integrator settings, but on none of
 the inputs of `make acquire`, `make edge`, `make ser` and `make qam`, whose
 timing integrators stay below 1.3 × 10^7 against the limit of 1.68 × 10^7 on
-the Python model of the front end, so their symbols are those of 1.0.1. A
-reset of the sink alone left the credits
+the Python model of the front end, so their symbols are those of 1.0.1.
+`make acquire` and `make edge` were run again on 1.0.2 and give the figures
+of 1.0.1, and `make ser` and `make qam` were not run again. A reset of the sink alone left the credits
 wrong until `rst_n`. The new input `credit_clear` restarts the credit
 exchange, and a blocked channel now leaves its blocked state once it holds a
 credit and no symbol waits, so a sink that waits for a valid beat gets it
@@ -390,9 +390,9 @@ frequency search and are released as they stand, with their best figures.
   `cover_stale_request_dropped` and `cover_stale_service_given_up` of
   `make coverage` show that the run reaches both cases.
 - The run time of continuous integration on an idle machine has not been
-  measured since the tests added in 1.0.1. Under the load of a synthesis,
-  layouts and long simulations it took 47 minutes, against the target of
-  half an hour; version 1.0 took 26 minutes idle.
+  measured since the tests added in 1.0.1 and 1.0.2. Under the load of a
+  synthesis, a layout and long simulations it took 40 minutes on 1.0.2,
+  against the target of half an hour; version 1.0 took 26 minutes idle.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
 - SER 1e-3 falls at 16.3 dB Eb/N0 in RTL and 16.2 dB on the floating-point
@@ -407,7 +407,7 @@ frequency search and are released as they stand, with their best figures.
   equalizer's 37-bit three-operand add, and the capture's add, rounding
   and clamp. The APB read data is a multiplexer from the address to
   `prdata` without a register. `make synth` meets 333 MHz on all of them
-  before placement (+889.0 ps worst, on the APB read), and the front end,
+  before placement (+876.0 ps worst, on the APB read), and the front end,
   laid out at four channels with its full pass pipeline, meets it after
   routing (+770.2 ps at WC). The carrier's stages are checked after
   routing only where the layouts below name them.
