@@ -176,9 +176,9 @@ design with the frequency search unless the row says otherwise.
 | Mutants (deliberate test bugs on copies of the RTL) killed | 30, at most two waived | 38 of 38 run, two waived as equivalent; one more row is kept as a comment because it does not build | `make mutants` |
 | Worst setup slack, slow corner, data pins, before placement | no negative slack | +876.0 ps, no failing endpoint (APB address to read data); scheduler +1,201.0 ps, front end +1,041.0 ps, carrier +1,055.1 ps, egress +1,349.8 ps | `make synth` |
 | Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 547,952 cells, 81,907.2 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
-| Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of 1.0.1 and on those of 1.0 and before the backlog priority | `make netlist-x` |
-| Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of 1.0.1 and on those of 1.0 and before the backlog priority | `make netlist-test` |
-| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | `sal_scheduler`: WC +1,587.0 / +25.1, BC +2,042.7 / +24.5, 6,557 cells; `sal_egress`: WC +1,305.8 / +29.4, BC +1,911.5 / +24.7, 10,088 cells; `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps): WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,061.9 / +58.0, BC +2,004.6 / +18.7, 25,125 cells, 25,848 nets, 42.1% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +770.2 / +39.9, BC +1,522.0 / +16.2, 37,483 cells, 37,453 nets, 48.3% of a 105 um square; of the carrier, `sal_phasor`: WC +1,557.0 / +12.9, BC +2,177.4 / +26.9, 5,916 cells, and `sal_search_capture`: WC +976.8 / +27.3, BC +1,757.0 / +23.8, 14,774 cells, and `sal_lock_detector` (inputs launched 100 ps late, second attempt): WC +622.5 / +22.0, BC +1,570.4 / +23.4, 12,282 cells, all three at full size; all nine with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend`, `make pnr SAL_UNIT=sal_phasor`, `make pnr SAL_UNIT=sal_search_capture`, `make pnr SAL_UNIT=sal_lock_detector` |
+| Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of 1.0.2 and on those of 1.0.1, 1.0 and before the backlog priority | `make netlist-x` |
+| Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of 1.0.2 and on those of 1.0.1, 1.0 and before the backlog priority | `make netlist-test` |
+| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | Laid out again on 1.0.2: `sal_scheduler`: SCHED_FIGURES; `sal_egress`: WC +1,336.1 / +36.1, BC +1,934.5 / +30.8, 10,412 cells, 10,502 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,038.7 / +60.0, BC +1,924.1 / +13.0, 25,948 cells, 26,665 nets, 42.6% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +900.2 / +46.3, BC +1,542.7 / +16.0, 38,083 cells, 38,053 nets, 48.7% of a 105 um square. Laid out on earlier releases and not again: `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps), before its lane signals were renamed and an assertion was added: WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; of the carrier, `sal_phasor`: WC +1,557.0 / +12.9, BC +2,177.4 / +26.9, 5,916 cells, and `sal_search_capture`: WC +976.8 / +27.3, BC +1,757.0 / +23.8, 14,774 cells, and `sal_lock_detector` (inputs launched 100 ps late, second attempt): WC +622.5 / +22.0, BC +1,570.4 / +23.4, 12,282 cells, all three at full size. All nine with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_phasor`, `make pnr SAL_UNIT=sal_search_capture`, `make pnr SAL_UNIT=sal_lock_detector` |
 
 ## Release Notes
 
@@ -409,12 +409,16 @@ frequency search and are released as they stand, with their best figures.
   `prdata` without a register. `make synth` meets 333 MHz on all of them
   before placement (+876.0 ps worst, on the APB read), and the front end,
   laid out at four channels with its full pass pipeline, meets it after
-  routing (+770.2 ps at WC). The carrier's stages are checked after
+  routing (+900.2 ps at WC). The carrier's stages are checked after
   routing only where the layouts below name them.
 - Layouts: six of the ten units are laid out (scheduler, egress, ingress
   and the frequency search at full size, the equalizer at six taps, the
   front end at four channels), and three sub-modules of the carrier, the
-  phasor, the lock detector and the search capture, at full size. The context at full size
+  phasor, the lock detector and the search capture, at full size. The
+  scheduler, egress, frequency search and front end were laid out again on
+  the RTL of 1.0.2, and the others on earlier releases whose RTL of those
+  units 1.0.2 keeps, except the equalizer, whose lane signals were renamed
+  and which gained an assertion after its layout. The context at full size
   (51,351 cells, fifteen macros placed by hand) passed placement, clock tree
   (1,963 hold buffers) and global routing with no setup or hold violation
   after repair in its second attempt; detailed routing had not finished its
@@ -428,15 +432,15 @@ frequency search and are released as they stand, with their best figures.
   takes its inputs as launched 100 ps late (`syn/config.mk`) and passed.
   The detector, the trial slicers and the stop-and-go were not laid
   out for lack of time, and the slot header ring takes its header type from
-  the carrier, so it cannot be laid out alone. The frequency search was laid
-  out from the RTL before its request queue's storage was declared packed,
-  which holds the same flops.
-- `make netlist-test` passed on the netlists of 1.0.1, of 1.0 and of the
+  the carrier, so it cannot be laid out alone. The carrier's change in
+  1.0.2 is an input read only by its assertions, and its laid-out
+  sub-modules are unchanged.
+- `make netlist-test` passed on the netlists of 1.0.2, 1.0.1, 1.0 and the
   design before the backlog priority, with every output beat checked for
-  unknown bits, and `make netlist-x` passed on all three. An earlier
+  unknown bits, and `make netlist-x` passed on all four. An earlier
   `make netlist-test` on an older netlist reported one output beat with
   unknown bits and then lost its place in that channel; that run is not
-  explained, and it has not recurred in the three runs since.
+  explained, and it has not recurred in the four runs since.
 - The 72-degree state is deposited into the behavioural context RAM, so the
   false-state tests run only in the behavioural build.
 - The model check runs on seed 1, which reaches every cover point of the
