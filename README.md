@@ -371,9 +371,10 @@ frequency search and are released as they stand, with their best figures.
   formal` proof at four channels builds its record from the scheduler's
   ports.
 - `RATE_CAP` accepts values up to 1,048,575, but the engine serves every
-  admitted mix with the front ends at their step limit only up to 326,404
-  (103.7 Msym/s), and 96 Msym/s at the reset value. A larger cap admits
-  loads that the engine cannot serve (design review finding 48).
+  admitted mix with the front ends at their step limit only while the cap
+  is at most 326,404 (103.7 Msym/s). The reset value, 301,989 (96 Msym/s),
+  is within that bound, and a larger cap can admit loads that the engine
+  cannot serve (design review finding 48).
 - `top_noise_return` returns the signal before the plateau rule's earliest
   declaration, so its noise-first channels are declared only after the
   return and the test reaches no declaration on noise. `top_seed_wrap`
