@@ -193,9 +193,10 @@ is reached on noise and with the fastest integrator settings, but on none of
 the inputs of `make acquire`, `make edge`, `make ser` and `make qam`, whose
 timing integrators stay below 1.3 × 10^7 against the limit of 1.68 × 10^7 on
 the Python model of the front end, so their symbols are those of 1.0.1.
-`make acquire` and `make edge` were run again on 1.0.2 and give the figures
-of 1.0.1, and `make ser` and `make qam` were not run again. A reset of the sink alone left the credits
-wrong until `rst_n`. The new input `credit_clear` restarts the credit
+`make acquire`, `make edge` and `make throughput` were run again on 1.0.2
+and give the figures of 1.0.1, and `make ser` and `make qam` were not run
+again. A reset of the sink alone left the credits wrong until `rst_n`. The
+new input `credit_clear` restarts the credit
 exchange, and a blocked channel now leaves its blocked state once it holds a
 credit and no symbol waits, so a sink that waits for a valid beat gets it
 back. The carrier's check of the seed table follows the search engine's
