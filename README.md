@@ -178,7 +178,7 @@ design with the frequency search unless the row says otherwise.
 | Standard cells and area of the full-size block, and memories inferred outside the RAM wrapper | none writable | 547,952 cells, 81,907.2 um2, 33 macros; thirteen inferred memories, all constant tables (the twiddle ROM and twelve small lookup tables), none writable | `make synth`, `make elab` |
 | Netlist from X in Icarus Verilog: control outputs known after reset | every cycle | 256 of 256 cycles known, on the netlist of 1.0.2 and on those of 1.0.1, 1.0 and before the backlog priority | `make netlist-x` |
 | Netlist in Icarus Verilog: symbols identical to the Python model, two 8 Msym/s channels, every output beat checked for unknown bits | every symbol, no unknown bit | 240 of 240, 5,631 cycles, no beat with unknown bits, on the netlist of 1.0.2 and on those of 1.0.1, 1.0 and before the backlog priority | `make netlist-test` |
-| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | Laid out again on 1.0.2: `sal_scheduler`: SCHED_FIGURES; `sal_egress`: WC +1,336.1 / +36.1, BC +1,934.5 / +30.8, 10,412 cells, 10,502 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,038.7 / +60.0, BC +1,924.1 / +13.0, 25,948 cells, 26,665 nets, 42.6% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +900.2 / +46.3, BC +1,542.7 / +16.0, 38,083 cells, 38,053 nets, 48.7% of a 105 um square. Laid out on earlier releases and not again: `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps), before its lane signals were renamed and an assertion was added: WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; of the carrier, `sal_phasor`: WC +1,557.0 / +12.9, BC +2,177.4 / +26.9, 5,916 cells, and `sal_search_capture`: WC +976.8 / +27.3, BC +1,757.0 / +23.8, 14,774 cells, and `sal_lock_detector` (inputs launched 100 ps late, second attempt): WC +622.5 / +22.0, BC +1,570.4 / +23.4, 12,282 cells, all three at full size. All nine with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_phasor`, `make pnr SAL_UNIT=sal_search_capture`, `make pnr SAL_UNIT=sal_lock_detector` |
+| Units laid out at 333 MHz, WC and BC (setup and hold slack, ps) | no negative slack, no DRC, all nets routed | Laid out again on 1.0.2: `sal_scheduler`: WC +1,115.6 / +7.8, BC +1,834.5 / +15.6, 8,646 cells, 8,964 nets; `sal_egress`: WC +1,336.1 / +36.1, BC +1,934.5 / +30.8, 10,412 cells, 10,502 nets; `sal_freq_search` (full size, ten capture and work RAM macros placed by hand with their halo): WC +1,038.7 / +60.0, BC +1,924.1 / +13.0, 25,948 cells, 26,665 nets, 42.6% of a 120 um square; `sal_frontend` at the four-channel size of `syn/config.mk` with its full pass pipeline: WC +900.2 / +46.3, BC +1,542.7 / +16.0, 38,083 cells, 38,053 nets, 48.7% of a 105 um square. Laid out on earlier releases and not again: `sal_ingress` (full size, eight sample RAM macros placed with their halo): WC +741.5 / +68.2, BC +1,746.6 / +14.7, 18,120 cells; `sal_equalizer` at the reduced size of `syn/config.mk` (six taps), before its lane signals were renamed and an assertion was added: WC +1,305.9 / +54.6, BC +2,135.6 / +24.8, 29,977 cells, 30,100 nets; of the carrier, `sal_phasor`: WC +1,557.0 / +12.9, BC +2,177.4 / +26.9, 5,916 cells, and `sal_search_capture`: WC +976.8 / +27.3, BC +1,757.0 / +23.8, 14,774 cells, and `sal_lock_detector` (inputs launched 100 ps late, second attempt): WC +622.5 / +22.0, BC +1,570.4 / +23.4, 12,282 cells, all three at full size. All nine with no DRC violation and no unrouted net | `make pnr SAL_UNIT=sal_scheduler`, `make pnr SAL_UNIT=sal_egress`, `make pnr SAL_UNIT=sal_freq_search`, `make pnr SAL_UNIT=sal_frontend`, `make pnr SAL_UNIT=sal_ingress`, `make pnr SAL_UNIT=sal_equalizer`, `make pnr SAL_UNIT=sal_phasor`, `make pnr SAL_UNIT=sal_search_capture`, `make pnr SAL_UNIT=sal_lock_detector` |
 
 ## Release Notes
 
