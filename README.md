@@ -86,13 +86,10 @@ make -j6 lint coverage test elab formal mutants
 
 This is the command that continuous integration runs through `.ci/run`,
 which installs ccache, NumPy and SciPy where they are missing. A clean clone
-of version 1.0.2 with an empty HOME ran it in 40 minutes (2,384 s) on this
-machine, with `make synth`, a unit layout, the netlist runs and `make
-acquire`, `make edge` and `make throughput` on the same cores for most of
-that time; 57 tests passed with six known failures, and coverage, formal and
-the mutants passed. The target of half an hour on an idle machine was last
-measured on version 1.0, at 26 minutes (1,584 s), and has not been measured
-on an idle machine since. The test program's initial
+of version 1.0.2 with an empty HOME ran it in 29 minutes (1,718 s) on this
+machine with nothing else running, within the target of half an hour; 57
+tests passed with six known failures, and coverage, formal and the mutants
+passed. The test program's initial
 processes, one coroutine of about 175,000 lines for the top-level testbench, are
 compiled without optimization (`dv/top/sal_test_program.mk`), which took that
 file's compile from over twenty minutes to under two, so the test program is
@@ -391,10 +388,6 @@ frequency search and are released as they stand, with their best figures.
   and gave up but does not check the counts. Only the cover points
   `cover_stale_request_dropped` and `cover_stale_service_given_up` of
   `make coverage` show that the run reaches both cases.
-- The run time of continuous integration on an idle machine has not been
-  measured since the tests added in 1.0.1 and 1.0.2. Under the load of a
-  synthesis, a layout and long simulations it took 40 minutes on 1.0.2,
-  against the target of half an hour; version 1.0 took 26 minutes idle.
 - The TRK case of design review finding 27 (a declaration returns `tracking`
   to one) is checked by the model check and the engine test only.
 - SER 1e-3 falls at 16.3 dB Eb/N0 in RTL and 16.2 dB on the floating-point
